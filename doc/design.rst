@@ -1,0 +1,204 @@
+=================================
+Islander-TSN Microarchitecture
+=================================
+
+1 Design
+========
+
+The block is built from one receive pipeline per port in its own receive clock
+domain, a time base, and a core-clock capture path. The units and the top-level
+wiring are in ``rtl/isl_tsn_analyzer.v``. Shared widths, fields and codes are in
+``rtl/include/isl_defs.vh``, and every unit takes its field positions from there.
+
+This document states the contract of every internal interface. A unit may be
+rebuilt freely behind its contract.
+
+2 Conventions
+=============
+
+2.1 Clocks and resets
+---------------------
+
+Every flop resets synchronously from the ``rst_n`` of its own domain, which
+``isl_reset_sync`` produces. ``rst_n`` is active low. Control state is reset.
+Data registers that are qualified by a reset valid flag need no reset.
+
+2.2 Handshakes
+--------------
+
+A ``valid``/``ready`` pair transfers one item in every cycle in which both are
+high. Once ``valid`` is high it stays high, with its data stable, until the
+transfer. A ``valid`` without a ``ready`` is a one-cycle pulse that the receiver
+must take.
+
+2.3 Time
+--------
+
+``core_time`` is the monotonic time of the current core cycle as
+``{ns[63:0], frac[15:0]}``, with the fraction in units of 2^-16 ns. It never
+steps. Every time carried between units inside the core domain is monotonic time
+in this form. Linear time (PTP time as a nanosecond count) is monotonic time plus
+the offset of the epoch, and only the capture packer converts to it, as records
+leave for the ring.
+
+2.4 Configuration apply
+-----------------------
+
+Run-time configuration reaches the core units as level signals ``cfg_*``, with a
+pulse ``cfg_apply`` and a key ``cfg_key`` (monotonic ns). The values are stable
+from one ``cfg_apply`` to the next. A unit keeps its own current copy, and adopts
+the new values for the first item whose time in ns is at or above ``cfg_key``.
+After reset a unit behaves as though an apply with key 0 were pending, so it
+takes the reset values at its first item.
+
+3 Receive side
+==============
+
+3.1 Receive entries
+-------------------
+
+``isl_rx_port`` writes at most one entry per receive cycle into the receive
+FIFO. An entry is ``ISL_RXE_W`` bits wide, with a type, a 64-bit payload and a
+40-bit control field.
+
+The following table lists the entry types.
+
+=========  ===========================================  ======================================
+Type       Payload                                      Control
+=========  ===========================================  ======================================
+START      first-octet time, ns                         fraction, kind, frame and fragment
+                                                        numbers, fragment break, bad preamble,
+                                                        time unlocked, preemption mode
+DATA       up to eight data octets, first in [7:0]      octet count, last flag, and on the last
+                                                        entry the check result, code error,
+                                                        giant, runt and the mPacket length
+LINE       first time of the run, ns                    fraction, line-event kind, ordered-set
+                                                        data
+=========  ===========================================  ======================================
+
+Every mPacket is one START entry and one or more DATA entries, the final one
+flagged last. Every DATA entry but the last carries eight octets. The last may
+carry none, for an mPacket that ends with its header. The check octets are the
+last four data octets, and the length on the last entry counts them. The time in
+START is the compensated first-octet time in port time, which the servo keeps
+equal to core monotonic time. A LINE entry is written when a run of errors or
+ordered sets starts, between mPackets.
+
+3.2 Port configuration
+----------------------
+
+``isl_bus_sync`` carries the port's configuration word (``ISL_PCFG_*`` fields)
+to the receive domain. ``cfg_valid`` pulses once for every new word, and once
+more after every reset of the receive domain, with the newest word. The receiver
+holds the word as pending, and adopts it for the first mPacket whose first-octet
+time in ns is at or above the word's key field. A port whose enable bit is clear
+writes no entry.
+
+3.3 Receive FIFO
+----------------
+
+``isl_async_fifo`` takes both resets. ``wr_open`` is high while the write side
+accepts entries. It is low during either reset and its flush handshake, and the
+receiver then discards its input and resumes at the next ``/S/``.
+``m_src_reset`` is high on the read side from the moment the write side's reset
+is seen until the flush has completed. The record builder closes an open record
+as truncated when it sees it. ``wr_overflow`` pulses for an entry that found the
+FIFO full, which the rates never allow.
+
+3.4 Servo crossing
+------------------
+
+``isl_port_time`` keeps the port's time in its receive domain. It toggles
+``srv_mark`` at each sample instant and holds ``srv_stamp``, the port time of
+that instant, until the next. ``isl_time_base`` answers with a correction word
+``srv_corr_data``, held stable when ``srv_corr_toggle`` changes. The layout of
+the correction word belongs to the time base.
+
+4 Core capture path
+===================
+
+4.1 Register bus
+----------------
+
+``isl_regs`` decodes the AXI4-Lite space and passes accesses to the time base
+and DMA windows on an internal bus. ``rb_valid`` (one per slave) stays high with
+``rb_write``, ``rb_addr`` (byte address) and ``rb_wdata`` until the slave pulses
+``rb_ack`` once. Read data is valid on ``rb_rdata`` in the acknowledge cycle.
+
+4.2 Record descriptors
+----------------------
+
+A record builder writes each record into its port's record buffer and then hands
+a descriptor to the merger. The descriptor gives the record's time, its word
+address (8-octet units) in the 32 KiB record buffer, and its length in words.
+The record may wrap from the buffer's last word to word 0. Descriptors of one
+port are in non-decreasing time. A descriptor that the merger cannot take is
+treated as a full buffer.
+
+The time of a frame record is the first-octet time, that of a line-event record
+the first time of its run, and that of a drop marker the time of the last record
+it counts.
+
+4.3 Watermarks
+--------------
+
+``wm_time`` is a lower bound on the time of every descriptor that the builder
+will still hand over, while ``wm_busy`` is high. The builder raises ``wm_busy``
+at a START entry and holds it until that mPacket's descriptor, or its drop, has
+been handed over. It also holds it while a drop marker is pending. When
+``wm_busy`` is low, the merger bounds the port by ``core_time`` minus the port's
+lag.
+
+4.4 Record buffer reads
+-----------------------
+
+The packer reads a record buffer by 64-octet line. A request (``s_rd_valid``,
+``s_rd_ready``, line address) returns its line on ``m_rd_valid`` in request
+order, with no backpressure on the return. A release (``s_rel_valid`` with a
+length in words) frees that many words from the oldest unreleased record. The
+packer releases records in the order their descriptors were issued for that
+port.
+
+4.5 Record lane items
+---------------------
+
+The merger hands items to the packer in non-decreasing time, with ties broken by
+the lower port number. A RECORD item names a port and a record in its buffer. A
+STEP item has the pending step's monotonic time and is released after every
+record below that time and before every record at or above it. An item that
+arrives behind the lane's last released time is released with that time and the
+late flag.
+
+4.6 Step hand-over
+------------------
+
+The time base presents one pending step at a time (``step_pending``,
+``step_time``, ``step_epoch``, ``step_offset``). The packer, on its STEP item,
+writes a time-step marker, takes the new epoch and offset, and pulses
+``step_ack``. The time base refuses a new step until the acknowledge. The packer
+starts at epoch 0 with offset 0.
+
+4.7 Staging
+-----------
+
+Staging holds 4,096 lines of 64 octets. Lines between ``stg_free_ptr`` and
+``stg_commit_ptr`` (13-bit pointers with a wrap bit) are committed. The DMA
+reads a line with ``s_stg_rd_valid``, ``s_stg_rd_ready`` and its index, and the
+line returns on ``m_stg_rd_valid`` in request order without backpressure. The
+DMA advances ``stg_free_ptr`` as the line's W beat leaves.
+
+Every host buffer occupies consecutive staging lines from its first line. The
+packer presents the buffer's close (``m_buf_*``) no later than it commits the
+buffer's last line, and commits no line of the next buffer before the close has
+been taken. A close gives the line count, the octets used, the record count and
+the first and last record times in linear ns.
+
+4.8 DMA status
+--------------
+
+``dma_running`` is high while the DMA accepts data. ``dma_buf_done`` pulses for
+each buffer whose completion has been written. ``dma_error`` pulses once when an
+error response stops the DMA. The DMA then frees every committed line without
+sending it, and the packer counts the records of every buffer not yet done, and
+of every record that arrives until the DMA runs again, as dropped. The first
+record after the restart is the drop marker, at the start of a new buffer.

@@ -1,0 +1,246 @@
+// =============================================================================
+// isl_defs.vh : shared widths, fields and codes
+// =============================================================================
+
+`ifndef ISL_DEFS_VH
+`define ISL_DEFS_VH
+
+// -----------------------------------------------------------------------------
+// Ports and time
+// -----------------------------------------------------------------------------
+`define ISL_PORTS            4
+`define ISL_PORT_W           2
+
+// Monotonic and linear time: {ns[63:0], frac[15:0]}, frac in 2^-16 ns
+`define ISL_NS_W             64
+`define ISL_FRAC_W           16
+`define ISL_TIME_W           80
+`define ISL_EPOCH_W          4
+
+// PTP form
+`define ISL_SEC_W            48
+`define ISL_PTPNS_W          32
+`define ISL_INCFRAC_W        32
+
+// -----------------------------------------------------------------------------
+// Receive interface (25GMII-style)
+// -----------------------------------------------------------------------------
+`define ISL_RXD_W            64
+`define ISL_RXC_W            8
+`define ISL_LANES            8
+
+`define ISL_CC_IDLE          8'h07
+`define ISL_CC_START         8'hFB
+`define ISL_CC_TERM          8'hFD
+`define ISL_CC_ERROR         8'hFE
+`define ISL_CC_SEQ           8'h9C
+`define ISL_PREAMBLE         8'h55
+
+// Code table indices
+`define ISL_CT_ENTRIES       16
+`define ISL_CT_SMD_E         4'd0
+`define ISL_CT_SMD_S0        4'd1
+`define ISL_CT_SMD_C0        4'd5
+`define ISL_CT_SMD_V         4'd9
+`define ISL_CT_SMD_R         4'd10
+`define ISL_CT_FRAG0         4'd11
+`define ISL_CT_W             128
+
+// Reset contents of the code table, entry 0 in the low octet
+`define ISL_CT_RESET         128'h00_B3_7F_4C_E6_19_07_2A_9E_52_61_B3_7F_4C_E6_D5
+
+// mPacket kinds
+`define ISL_KIND_W           3
+`define ISL_KIND_EXPRESS     3'd0
+`define ISL_KIND_START       3'd1
+`define ISL_KIND_CONT        3'd2
+`define ISL_KIND_VERIFY      3'd3
+`define ISL_KIND_RESPOND     3'd4
+`define ISL_KIND_BAD_SMD     3'd5
+
+// Check-octet result
+`define ISL_CHK_W            2
+`define ISL_CHK_BAD          2'd0
+`define ISL_CHK_FCS          2'd1
+`define ISL_CHK_MCRC         2'd2
+`define ISL_CHK_NONE         2'd3
+
+// Line-event kinds
+`define ISL_LINE_W           2
+`define ISL_LINE_ERROR       2'd0
+`define ISL_LINE_LOCAL_FAULT 2'd1
+`define ISL_LINE_REMOTE_FAULT 2'd2
+`define ISL_LINE_OTHER_OS    2'd3
+
+`define ISL_LEN_W            14
+`define ISL_MAX_LEN_RESET    14'd9216
+
+// -----------------------------------------------------------------------------
+// Receive entry, carried from isl_rx_port through the asynchronous FIFO
+//   [105:104] type, [103:40] payload, [39:0] control
+// -----------------------------------------------------------------------------
+`define ISL_RXE_W            106
+`define ISL_RXE_TYPE         105:104
+`define ISL_RXE_PAYLOAD      103:40
+`define ISL_RXE_CTRL         39:0
+
+`define ISL_RXT_DATA         2'd0
+`define ISL_RXT_START        2'd1
+`define ISL_RXT_LINE         2'd2
+
+// START control fields (payload holds the first-octet time, ns)
+`define ISL_RXS_FRAC         15:0
+`define ISL_RXS_KIND         18:16
+`define ISL_RXS_FRAME        20:19
+`define ISL_RXS_FRAG         22:21
+`define ISL_RXS_FRAG_BREAK   23
+`define ISL_RXS_BAD_PRE      24
+`define ISL_RXS_UNLOCKED     25
+`define ISL_RXS_PREEMPT      26
+
+// DATA control fields (payload holds up to eight octets, first octet in [7:0])
+`define ISL_RXD_NBYTES       3:0
+`define ISL_RXD_LAST         4
+`define ISL_RXD_CHK          6:5
+`define ISL_RXD_CODE_ERR     7
+`define ISL_RXD_GIANT        8
+`define ISL_RXD_RUNT         9
+`define ISL_RXD_LEN          23:10
+
+// LINE control fields (payload holds the run's start time, ns)
+`define ISL_RXL_FRAC         15:0
+`define ISL_RXL_KIND         17:16
+`define ISL_RXL_OS_DATA      41:18
+
+// -----------------------------------------------------------------------------
+// Port configuration, carried to each receive domain
+// -----------------------------------------------------------------------------
+`define ISL_LATCOMP_W        32
+`define ISL_PCFG_W           240
+`define ISL_PCFG_ENABLE      0
+`define ISL_PCFG_PREEMPT     1
+`define ISL_PCFG_MAX_LEN     15:2
+`define ISL_PCFG_LATCOMP     47:16
+`define ISL_PCFG_CODES       175:48
+`define ISL_PCFG_KEY         239:176
+
+// -----------------------------------------------------------------------------
+// Servo crossing between isl_time_base and isl_port_time
+// -----------------------------------------------------------------------------
+`define ISL_SRV_STAMP_W      80
+`define ISL_SRV_CORR_W       128
+
+// -----------------------------------------------------------------------------
+// Record buffer and record lane
+// -----------------------------------------------------------------------------
+`define ISL_RB_LINE_W        512
+`define ISL_RB_LINES         512
+`define ISL_RB_LINE_AW       9
+`define ISL_RB_WORD_AW       12
+`define ISL_REC_LEN_W        11
+
+// Lane item kinds, merger to packer
+`define ISL_ITEM_W           2
+`define ISL_ITEM_RECORD      2'd0
+`define ISL_ITEM_STEP        2'd1
+
+// -----------------------------------------------------------------------------
+// Record header, four 64-bit words at the start of every record
+// -----------------------------------------------------------------------------
+`define ISL_HDR_OCTETS       32
+
+// word 0
+`define ISL_H0_LEN           15:0
+`define ISL_H0_TYPE          19:16
+`define ISL_H0_PORT          21:20
+`define ISL_H0_EPOCH         25:22
+`define ISL_H0_LATE          26
+`define ISL_H0_UNLOCKED      27
+`define ISL_H0_SOURCE        31:28
+`define ISL_H0_CAPLEN        45:32
+`define ISL_H0_FRAC          63:48
+
+// word 2 of a frame record
+`define ISL_H2_WIRELEN       13:0
+`define ISL_H2_CHK           15:14
+`define ISL_H2_KIND          18:16
+`define ISL_H2_FRAME         20:19
+`define ISL_H2_FRAG          22:21
+`define ISL_H2_CODE_ERR      23
+`define ISL_H2_GIANT         24
+`define ISL_H2_RUNT          25
+`define ISL_H2_FRAG_BREAK    26
+`define ISL_H2_BAD_PRE       27
+`define ISL_H2_TRUNC         28
+`define ISL_H2_SEQ           63:32
+
+// Record types
+`define ISL_REC_FRAME        4'd0
+`define ISL_REC_LINE         4'd1
+`define ISL_REC_DROP         4'd2
+`define ISL_REC_STEP         4'd3
+`define ISL_REC_TRIGGER      4'd4
+`define ISL_REC_STOPPED      4'd5
+`define ISL_REC_PAD          4'd15
+
+// Drop sources
+`define ISL_DROP_RECBUF      4'd0
+`define ISL_DROP_STAGING     4'd1
+`define ISL_DROP_DMA_ERROR   4'd2
+`define ISL_DROP_STOPPED     4'd3
+
+// -----------------------------------------------------------------------------
+// Staging and host buffers
+// -----------------------------------------------------------------------------
+`define ISL_STG_LINE_W       512
+`define ISL_STG_LINES        4096
+`define ISL_STG_PTR_W        13
+`define ISL_BUFSZ_W          9
+`define ISL_BUF_BYTES_W      21
+`define ISL_CNT_W            32
+
+// Builder status counters, in order within each port's group
+`define ISL_BLD_CNT_N        5
+`define ISL_BLD_CNT_RECORDS  0
+`define ISL_BLD_CNT_DROPS    1
+`define ISL_BLD_CNT_DROP_OCT 2
+`define ISL_BLD_CNT_FILTERED 3
+`define ISL_BLD_CNT_TRUNC    4
+
+// Packer status counters
+`define ISL_PK_CNT_N         4
+`define ISL_PK_CNT_RECORDS   0
+`define ISL_PK_CNT_DROPS     1
+`define ISL_PK_CNT_DROP_OCT  2
+`define ISL_PK_CNT_MARKERS   3
+
+// Error classes for the capture filter
+`define ISL_FILT_W           8
+`define ISL_FILT_CHK_BAD     0
+`define ISL_FILT_CODE_ERR    1
+`define ISL_FILT_GIANT       2
+`define ISL_FILT_RUNT        3
+`define ISL_FILT_FRAG_BREAK  4
+`define ISL_FILT_BAD_PRE     5
+`define ISL_FILT_TRUNC       6
+`define ISL_FILT_BAD_SMD     7
+
+// -----------------------------------------------------------------------------
+// AXI
+// -----------------------------------------------------------------------------
+`define ISL_AXI_ADDR_W       64
+`define ISL_AXI_DATA_W       512
+`define ISL_AXI_STRB_W       64
+`define ISL_AXI_ID_W         2
+`define ISL_AXI_ID_DATA      2'd0
+`define ISL_AXI_ID_CMPL      2'd1
+`define ISL_AXIL_ADDR_W      20
+`define ISL_AXIL_DATA_W      32
+
+// -----------------------------------------------------------------------------
+// Internal register bus
+// -----------------------------------------------------------------------------
+`define ISL_REG_ADDR_W       20
+`define ISL_REG_DATA_W       32
+
+`endif
