@@ -1,0 +1,12 @@
+# =============================================================================
+# tools.mk : simulator, synthesis, layout and equivalence commands
+# =============================================================================
+
+SIM_RUN    := tools/run_sim.sh
+
+ELAB_CHECK  = mkdir -p $(BUILD)/elab && gatesyn lint --top $(TOP) --rules chip --no-latches \
+              --blackbox isl_clock_gate -f $(RTL_F) -f $(MODELS_F) +incdir+rtl/include \
+              > $(BUILD)/elab/elab.log 2>&1; rc=$$?; tail -n 30 $(BUILD)/elab/elab.log; exit $$rc
+
+SYNTH_RUN   = @echo "synthesis flow not set up yet"; exit 1
+PNR_RUN     = @echo "layout flow not set up yet"; exit 1
