@@ -8,5 +8,5 @@ ELAB_CHECK  = mkdir -p $(BUILD)/elab && gatesyn lint --top $(TOP) --rules chip -
               --blackbox isl_clock_gate -f $(RTL_F) -f $(MODELS_F) +incdir+rtl/include \
               > $(BUILD)/elab/elab.log 2>&1; rc=$$?; tail -n 30 $(BUILD)/elab/elab.log; exit $$rc
 
-SYNTH_RUN   = @echo "synthesis flow not set up yet"; exit 1
+SYNTH_RUN   = tools/synth.sh $(BUILD)/synth $(TOP) $(RTL_F) syn/$(TOP).sdc
 PNR_RUN     = @echo "layout flow not set up yet"; exit 1
