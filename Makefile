@@ -11,6 +11,8 @@ SEEDS     ?= 1
 
 include tools/tools.mk
 
+-include dv/top/top.mk
+
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
 .PHONY: all lint lint-verilator lint-slang test test-units elab synth pnr mutants clean
@@ -33,7 +35,7 @@ lint-slang:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: test-units
+test: test-units $(TOP_TESTS)
 
 test-units: $(addprefix test-unit-,$(UNIT_TESTS))
 

@@ -202,3 +202,31 @@ error response stops the DMA. The DMA then frees every committed line without
 sending it, and the packer counts the records of every buffer not yet done, and
 of every record that arrives until the DMA runs again, as dropped. The first
 record after the restart is the drop marker, at the start of a new buffer.
+
+5 Wrappers
+==========
+
+The following table lists the wrapper modules. Synchronizer flops, RAM arrays and
+reset synchronizers appear nowhere else in the RTL.
+
+==================  ==========================================================
+Module              Ports and behaviour
+==================  ==========================================================
+``isl_sync2``       ``clk``, ``rst_n``, ``d``, ``q``; parameter ``WIDTH``; two
+                    flops per bit
+``isl_reset_sync``  ``clk``, ``rst_in_n`` (asynchronous), ``rst_out_n``;
+                    asserts at once and releases after three clock edges
+``isl_bus_sync``    see 3.2; parameter ``WIDTH``
+``isl_async_fifo``  see 3.3; parameters ``WIDTH`` and ``ADDR_W``
+``isl_ram_sp``      ``clk``, ``en``, ``we``, ``addr``, ``wdata``, ``rdata``;
+                    parameters ``DEPTH``, ``WIDTH``, ``ADDR_W``; read data in
+                    the cycle after a read
+``isl_ram_1r1w``    ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``, ``rd_en``,
+                    ``rd_addr``, ``rd_data``; same parameters; read data in the
+                    cycle after a read, the old word when both ports meet on
+                    one address
+==================  ==========================================================
+
+A RAM wrapper over 4,096 bits is built from ASAP7 ``fakeram7_256x256`` macros
+(single-port, no write mask), tiled in depth and width. Smaller arrays are flops
+inside the wrapper. The macros' simulation models are in ``dv/models``.
