@@ -1,0 +1,492 @@
+/* =============================================================================
+ * isl_tsn_regs.h : Islander-TSN registers, records and completions
+ * ============================================================================= */
+
+#ifndef ISL_TSN_REGS_H
+#define ISL_TSN_REGS_H
+
+#include <stdint.h>
+
+/* Offsets are octets from the base of the AXI4-Lite register space. */
+
+/* -----------------------------------------------------------------------------
+ * Windows
+ * ----------------------------------------------------------------------------- */
+#define ISL_WIN_GLOBAL                  0x00000u
+#define ISL_WIN_TIME                    0x01000u
+#define ISL_WIN_DMA                     0x02000u
+#define ISL_WIN_RESERVED                0x03000u
+#define ISL_SPACE_SIZE                  0x100000u
+
+/* AXI responses */
+#define ISL_RESP_OKAY                   0x0u
+#define ISL_RESP_SLVERR                 0x2u
+
+/* =============================================================================
+ * Global registers
+ * ============================================================================= */
+#define ISL_ID                          0x00000u
+#define ISL_VERSION                     0x00004u
+#define ISL_STATUS                      0x00008u
+#define ISL_FIFO_OVERFLOW               0x0000Cu
+#define ISL_CAPTURE_CTRL                0x00010u
+#define ISL_CLOSE_TIMEOUT               0x00014u
+#define ISL_IRQ_STATUS                  0x00020u
+#define ISL_IRQ_ENABLE                  0x00024u
+#define ISL_APPLY_CMD                   0x00040u
+#define ISL_APPLY_STATUS                0x00044u
+#define ISL_APPLY_NS                    0x00048u
+#define ISL_APPLY_SEC_LO                0x0004Cu
+#define ISL_APPLY_SEC_HI                0x00050u
+#define ISL_APPLY_KEY_LO                0x00058u
+#define ISL_APPLY_KEY_HI                0x0005Cu
+
+/* Reset values */
+#define ISL_ID_VALUE                    0x49534C54u
+#define ISL_VERSION_RESET               0x00010000u
+#define ISL_FIFO_OVERFLOW_RESET         0x00000000u
+#define ISL_CAPTURE_CTRL_RESET          0x00000000u
+#define ISL_CLOSE_TIMEOUT_RESET         0x0005F5E1u
+#define ISL_IRQ_STATUS_RESET            0x00000000u
+#define ISL_IRQ_ENABLE_RESET            0x00000000u
+#define ISL_APPLY_STATUS_RESET          0x00000000u
+
+/* VERSION */
+#define ISL_VERSION_MINOR_SHIFT         0u
+#define ISL_VERSION_MINOR_MASK          0x0000FFFFu
+#define ISL_VERSION_MAJOR_SHIFT         16u
+#define ISL_VERSION_MAJOR_MASK          0xFFFF0000u
+
+/* STATUS, bit p or 4 + p for port p */
+#define ISL_STATUS_PORT_UP_SHIFT        0u
+#define ISL_STATUS_PORT_UP_MASK         0x0000000Fu
+#define ISL_STATUS_PORT_LOCKED_SHIFT    4u
+#define ISL_STATUS_PORT_LOCKED_MASK     0x000000F0u
+
+/* FIFO_OVERFLOW, W1C, bit p for port p */
+#define ISL_FIFO_OVERFLOW_MASK          0x0000000Fu
+
+/* CAPTURE_CTRL */
+#define ISL_CAPTURE_CTRL_EN             0x00000001u
+#define ISL_CAPTURE_CTRL_MODE_SHIFT     4u
+#define ISL_CAPTURE_CTRL_MODE_MASK      0x00000030u
+#define ISL_CAPTURE_MODE_CONTINUOUS     0u
+#define ISL_CAPTURE_MODE_TRIGGERED      1u
+#define ISL_CAPTURE_MODE_FILTERED       2u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define ISL_IRQ_TIME                    0x00000001u
+#define ISL_IRQ_DMA                     0x00000002u
+#define ISL_IRQ_OVERFLOW                0x00000004u
+#define ISL_IRQ_APPLY_DONE              0x00000008u
+#define ISL_IRQ_ALL                     0x0000000Fu
+
+/* APPLY_CMD */
+#define ISL_APPLY_CMD_GO                0x00000001u
+#define ISL_APPLY_CMD_AT_TIME           0x00000002u
+
+/* APPLY_STATUS */
+#define ISL_APPLY_STATUS_BUSY           0x00000001u
+#define ISL_APPLY_STATUS_PENDING        0x00000002u
+#define ISL_APPLY_STATUS_REFUSED        0x00000004u
+
+/* APPLY_SEC_HI */
+#define ISL_APPLY_SEC_HI_MASK           0x0000FFFFu
+
+/* Settling time after an activation, ns */
+#define ISL_APPLY_SETTLE_NS             131072u
+
+/* =============================================================================
+ * Port registers, shadow and applied view
+ * ============================================================================= */
+#define ISL_PORTS                       4u
+#define ISL_PORT_BASE(p)                (0x00100u + 0x40u * (uint32_t)(p))
+#define ISL_PORT_APPLIED_BASE(p)        (0x00900u + 0x40u * (uint32_t)(p))
+#define ISL_PORT_APPLIED_DELTA          0x00800u
+
+/* Offsets inside a port group */
+#define ISL_PORT_CTRL_OFF               0x00u
+#define ISL_PORT_MAX_LEN_OFF            0x04u
+#define ISL_PORT_LATCOMP_OFF            0x08u
+#define ISL_PORT_SNAP_LEN_OFF           0x0Cu
+#define ISL_PORT_FILTER_MASK_OFF        0x10u
+#define ISL_PORT_CODE_OFF(k)            (0x20u + 4u * (uint32_t)(k))
+
+#define ISL_PORT_CTRL(p)                (ISL_PORT_BASE(p) + ISL_PORT_CTRL_OFF)
+#define ISL_PORT_MAX_LEN(p)             (ISL_PORT_BASE(p) + ISL_PORT_MAX_LEN_OFF)
+#define ISL_PORT_LATCOMP(p)             (ISL_PORT_BASE(p) + ISL_PORT_LATCOMP_OFF)
+#define ISL_PORT_SNAP_LEN(p)            (ISL_PORT_BASE(p) + ISL_PORT_SNAP_LEN_OFF)
+#define ISL_PORT_FILTER_MASK(p)         (ISL_PORT_BASE(p) + ISL_PORT_FILTER_MASK_OFF)
+#define ISL_PORT_CODE(p, k)             (ISL_PORT_BASE(p) + ISL_PORT_CODE_OFF(k))
+
+/* Reset values */
+#define ISL_PORT_CTRL_RESET             0x00000000u
+#define ISL_PORT_MAX_LEN_RESET          0x00002400u
+#define ISL_PORT_LATCOMP_RESET          0x00000000u
+#define ISL_PORT_SNAP_LEN_RESET         0x00000080u
+#define ISL_PORT_FILTER_MASK_RESET      0x00000000u
+#define ISL_PORT_CODE0_RESET            0x7F4CE6D5u
+#define ISL_PORT_CODE1_RESET            0x9E5261B3u
+#define ISL_PORT_CODE2_RESET            0xE619072Au
+#define ISL_PORT_CODE3_RESET            0x00B37F4Cu
+
+/* PORT_CTRL */
+#define ISL_PORT_CTRL_ENABLE            0x00000001u
+#define ISL_PORT_CTRL_PREEMPT           0x00000002u
+#define ISL_PORT_CTRL_FILTER_EN         0x00000004u
+
+/* MAX_LEN and SNAP_LEN */
+#define ISL_PORT_LEN_MASK               0x00003FFFu
+
+/* LATCOMP, unsigned 16.16 ns */
+#define ISL_PORT_LATCOMP_FRAC_BITS      16u
+
+/* FILTER_MASK, one error class a bit */
+#define ISL_FILT_CHK_BAD                0x01u
+#define ISL_FILT_CODE_ERR               0x02u
+#define ISL_FILT_GIANT                  0x04u
+#define ISL_FILT_RUNT                   0x08u
+#define ISL_FILT_FRAG_BREAK             0x10u
+#define ISL_FILT_BAD_PRE                0x20u
+#define ISL_FILT_TRUNC                  0x40u
+#define ISL_FILT_BAD_SMD                0x80u
+
+/* Code table entries, entry 4k+i in bits [8i+7:8i] of CODE_k */
+#define ISL_CT_SMD_E                    0u
+#define ISL_CT_SMD_S(n)                 (1u + (uint32_t)(n))
+#define ISL_CT_SMD_C(n)                 (5u + (uint32_t)(n))
+#define ISL_CT_SMD_V                    9u
+#define ISL_CT_SMD_R                    10u
+#define ISL_CT_FRAG(n)                  (11u + (uint32_t)(n))
+#define ISL_CT_ENTRIES                  16u
+
+/* =============================================================================
+ * Counters, read only
+ * ============================================================================= */
+#define ISL_BLD_CNT(p, k)               (0x00400u + 0x20u * (uint32_t)(p) + 4u * (uint32_t)(k))
+#define ISL_BLD_CNT_RECORDS             0u
+#define ISL_BLD_CNT_DROPS               1u
+#define ISL_BLD_CNT_DROP_OCTETS         2u
+#define ISL_BLD_CNT_FILTERED            3u
+#define ISL_BLD_CNT_TRUNCATED           4u
+#define ISL_MERGE_LATE                  0x00480u
+#define ISL_PK_RECORDS                  0x004C0u
+#define ISL_PK_DROPS                    0x004C4u
+#define ISL_PK_DROP_OCTETS              0x004C8u
+#define ISL_PK_MARKERS                  0x004CCu
+
+/* =============================================================================
+ * Time base registers
+ * ============================================================================= */
+#define ISL_TB_CTRL                     0x01000u
+#define ISL_TB_STATUS                   0x01004u
+#define ISL_TB_COMMAND                  0x01008u
+#define ISL_TB_TIME_NS                  0x01010u
+#define ISL_TB_TIME_SEC_LO              0x01014u
+#define ISL_TB_TIME_SEC_HI              0x01018u
+#define ISL_TB_TIME_FRAC                0x0101Cu
+#define ISL_TB_TIME_MONO_LO             0x01020u
+#define ISL_TB_TIME_MONO_HI             0x01024u
+#define ISL_TB_TIME_EPOCH               0x01028u
+#define ISL_TB_SET_NS                   0x01030u
+#define ISL_TB_SET_SEC_LO               0x01034u
+#define ISL_TB_SET_SEC_HI               0x01038u
+#define ISL_TB_INC_FRAC                 0x01040u
+#define ISL_TB_INC_NS                   0x01044u
+#define ISL_TB_STEP_NS                  0x01050u
+#define ISL_TB_STEP_SEC_LO              0x01054u
+#define ISL_TB_STEP_SEC_HI              0x01058u
+#define ISL_TB_STEP_OFFSET_LO           0x0105Cu
+#define ISL_TB_STEP_OFFSET_HI           0x01060u
+#define ISL_TB_SLEW_DELTA               0x01070u
+#define ISL_TB_SLEW_CYCLES              0x01074u
+#define ISL_TB_SLEW_REMAIN              0x01078u
+#define ISL_TB_PPS_OFFSET               0x01080u
+#define ISL_TB_PPS_WIDTH                0x01084u
+#define ISL_TB_PPS_IN_NS                0x01090u
+#define ISL_TB_PPS_IN_SEC_LO            0x01094u
+#define ISL_TB_PPS_IN_SEC_HI            0x01098u
+#define ISL_TB_PPS_IN_COUNT             0x0109Cu
+#define ISL_TB_OFFSET_LO                0x010A0u
+#define ISL_TB_OFFSET_HI                0x010A4u
+#define ISL_TB_SRV_STATUS(p)            (0x01100u + 0x10u * (uint32_t)(p))
+#define ISL_TB_SRV_PHASE(p)             (0x01104u + 0x10u * (uint32_t)(p))
+#define ISL_TB_SRV_RATE(p)              (0x01108u + 0x10u * (uint32_t)(p))
+#define ISL_TB_SRV_ERROR(p)             (0x0110Cu + 0x10u * (uint32_t)(p))
+
+/* Reset values, registers not listed reset to 0 */
+#define ISL_TB_INC_FRAC_RESET           0x8F5C28F6u
+#define ISL_TB_INC_NS_RESET             0x00000002u
+#define ISL_TB_PPS_WIDTH_RESET          0x05F5E100u
+
+/* Field masks */
+#define ISL_TB_NS_MASK                  0x3FFFFFFFu
+#define ISL_TB_SEC_HI_MASK              0x0000FFFFu
+#define ISL_TB_TIME_FRAC_MASK           0x0000FFFFu
+#define ISL_TB_TIME_EPOCH_MASK          0x0000000Fu
+#define ISL_TB_INC_NS_MASK              0x000000FFu
+#define ISL_TB_PPS_IN_COUNT_MASK        0x0000FFFFu
+
+/* CTRL */
+#define ISL_TB_CTRL_PPS_OUT_EN          0x00000001u
+#define ISL_TB_CTRL_PPS_IN_EN           0x00000002u
+#define ISL_TB_CTRL_PPS_IN_IRQ_EN       0x00000004u
+
+/* STATUS */
+#define ISL_TB_STATUS_STEP_BUSY         0x00000001u
+#define ISL_TB_STATUS_REFUSED           0x00000002u
+#define ISL_TB_STATUS_PPS_IN            0x00000004u
+#define ISL_TB_STATUS_SLEW_ACTIVE       0x00000008u
+#define ISL_TB_STATUS_PPS_SYNC          0x00000010u
+#define ISL_TB_STATUS_EPOCH_SHIFT       8u
+#define ISL_TB_STATUS_EPOCH_MASK        0x00000F00u
+#define ISL_TB_STATUS_LOCKED_SHIFT      16u
+#define ISL_TB_STATUS_LOCKED_MASK       0x000F0000u
+
+/* COMMAND */
+#define ISL_TB_COMMAND_SET              0x00000001u
+#define ISL_TB_COMMAND_STEP             0x00000002u
+#define ISL_TB_COMMAND_SLEW             0x00000004u
+#define ISL_TB_COMMAND_SLEW_STOP        0x00000008u
+
+/* SRV_STATUS */
+#define ISL_TB_SRV_LOCKED               0x00000001u
+#define ISL_TB_SRV_ACQUIRED             0x00000002u
+#define ISL_TB_SRV_RATE_VALID           0x00000004u
+#define ISL_TB_SRV_FLIPS_SHIFT          8u
+#define ISL_TB_SRV_FLIPS_MASK           0x0000FF00u
+
+/* =============================================================================
+ * DMA registers
+ * ============================================================================= */
+#define ISL_DMA_CTRL                    0x02000u
+#define ISL_DMA_STATUS                  0x02004u
+#define ISL_DMA_BUF_SIZE                0x02008u
+#define ISL_DMA_DESC_INDEX              0x02010u
+#define ISL_DMA_DESC_ADDR_LO            0x02014u
+#define ISL_DMA_DESC_ADDR_HI            0x02018u
+#define ISL_DMA_DESC_CMD                0x0201Cu
+#define ISL_DMA_DESC_PROD               0x02020u
+#define ISL_DMA_DESC_CONS               0x02024u
+#define ISL_DMA_CMPL_BASE_LO            0x02030u
+#define ISL_DMA_CMPL_BASE_HI            0x02034u
+#define ISL_DMA_CMPL_SIZE               0x02038u
+#define ISL_DMA_CMPL_PROD               0x0203Cu
+#define ISL_DMA_CMPL_CONS               0x02040u
+#define ISL_DMA_IRQ_STATUS              0x02050u
+#define ISL_DMA_IRQ_ENABLE              0x02054u
+#define ISL_DMA_IRQ_COUNT               0x02058u
+#define ISL_DMA_IRQ_TIMER               0x0205Cu
+
+/* Reset values, registers not listed reset to 0 */
+#define ISL_DMA_STATUS_RESET            0x00000020u
+#define ISL_DMA_BUF_SIZE_RESET          0x00000001u
+#define ISL_DMA_CMPL_SIZE_RESET         0x00000100u
+#define ISL_DMA_IRQ_COUNT_RESET         0x00000001u
+
+/* Field masks */
+#define ISL_DMA_BUF_SIZE_MASK           0x000001FFu
+#define ISL_DMA_BUF_UNIT                4096u
+#define ISL_DMA_DESC_INDEX_MASK         0x000000FFu
+#define ISL_DMA_DESC_ADDR_LO_MASK       0xFFFFF000u
+#define ISL_DMA_DESC_PROD_MASK          0x000001FFu
+#define ISL_DMA_DESC_CONS_MASK          0x000001FFu
+#define ISL_DMA_DESC_ENTRIES            256u
+#define ISL_DMA_CMPL_BASE_LO_MASK       0xFFFFFFC0u
+#define ISL_DMA_CMPL_SIZE_MASK          0x0000FFFFu
+#define ISL_DMA_CMPL_COUNT_MASK         0x0001FFFFu
+#define ISL_DMA_IRQ_COUNT_MASK          0x0000FFFFu
+#define ISL_DMA_IRQ_TIMER_MASK          0x7FFFFFFFu
+
+/* CTRL */
+#define ISL_DMA_CTRL_RUN                0x00000001u
+#define ISL_DMA_CTRL_OVERWRITE          0x00000002u
+#define ISL_DMA_CTRL_RESTART            0x00000100u
+#define ISL_DMA_CTRL_CLEAR              0x00000200u
+
+/* STATUS */
+#define ISL_DMA_STATUS_RUNNING          0x00000001u
+#define ISL_DMA_STATUS_ERROR            0x00000002u
+#define ISL_DMA_STATUS_ERROR_RESP_SHIFT 2u
+#define ISL_DMA_STATUS_ERROR_RESP_MASK  0x0000000Cu
+#define ISL_DMA_STATUS_ERROR_CMPL       0x00000010u
+#define ISL_DMA_STATUS_IDLE             0x00000020u
+#define ISL_DMA_STATUS_HALTED           0x00000040u
+
+/* DESC_CMD */
+#define ISL_DMA_DESC_CMD_WRITE          0x00000001u
+#define ISL_DMA_DESC_CMD_READ           0x00000002u
+#define ISL_DMA_DESC_CMD_BUSY           0x80000000u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define ISL_DMA_IRQ_CMPL                0x00000001u
+#define ISL_DMA_IRQ_ERROR               0x00000002u
+
+/* =============================================================================
+ * Capture records
+ * ============================================================================= */
+#define ISL_REC_HDR_OCTETS              32u
+#define ISL_REC_ALIGN                   8u
+
+/* Word 0 */
+#define ISL_REC_LEN_SHIFT               0u
+#define ISL_REC_LEN_MASK                0x000000000000FFFFull
+#define ISL_REC_TYPE_SHIFT              16u
+#define ISL_REC_TYPE_MASK               0x00000000000F0000ull
+#define ISL_REC_PORT_SHIFT              20u
+#define ISL_REC_PORT_MASK               0x0000000000300000ull
+#define ISL_REC_EPOCH_SHIFT             22u
+#define ISL_REC_EPOCH_MASK              0x0000000003C00000ull
+#define ISL_REC_LATE                    0x0000000004000000ull
+#define ISL_REC_UNLOCKED                0x0000000008000000ull
+#define ISL_REC_SOURCE_SHIFT            28u
+#define ISL_REC_SOURCE_MASK             0x00000000F0000000ull
+#define ISL_REC_CAPLEN_SHIFT            32u
+#define ISL_REC_CAPLEN_MASK             0x00003FFF00000000ull
+#define ISL_REC_FRAC_SHIFT              48u
+#define ISL_REC_FRAC_MASK               0xFFFF000000000000ull
+
+/* Record types */
+#define ISL_REC_FRAME                   0u
+#define ISL_REC_LINE                    1u
+#define ISL_REC_DROP                    2u
+#define ISL_REC_STEP                    3u
+#define ISL_REC_TRIGGER                 4u
+#define ISL_REC_STOPPED                 5u
+#define ISL_REC_PAD                     15u
+
+/* Drop sources */
+#define ISL_DROP_RECBUF                 0u
+#define ISL_DROP_STAGING                1u
+#define ISL_DROP_DMA_ERROR              2u
+#define ISL_DROP_STOPPED                3u
+
+/* Word 2 of a frame record */
+#define ISL_FRM_WIRELEN_SHIFT           0u
+#define ISL_FRM_WIRELEN_MASK            0x0000000000003FFFull
+#define ISL_FRM_CHECK_SHIFT             14u
+#define ISL_FRM_CHECK_MASK              0x000000000000C000ull
+#define ISL_FRM_KIND_SHIFT              16u
+#define ISL_FRM_KIND_MASK               0x0000000000070000ull
+#define ISL_FRM_FRAME_SHIFT             19u
+#define ISL_FRM_FRAME_MASK              0x0000000000180000ull
+#define ISL_FRM_FRAG_SHIFT              21u
+#define ISL_FRM_FRAG_MASK               0x0000000000600000ull
+#define ISL_FRM_CODE_ERR                0x0000000000800000ull
+#define ISL_FRM_GIANT                   0x0000000001000000ull
+#define ISL_FRM_RUNT                    0x0000000002000000ull
+#define ISL_FRM_FRAG_BREAK              0x0000000004000000ull
+#define ISL_FRM_BAD_PRE                 0x0000000008000000ull
+#define ISL_FRM_TRUNC                   0x0000000010000000ull
+#define ISL_FRM_SEQ_SHIFT               32u
+#define ISL_FRM_SEQ_MASK                0xFFFFFFFF00000000ull
+
+/* CHECK values */
+#define ISL_CHK_BAD                     0u
+#define ISL_CHK_FCS                     1u
+#define ISL_CHK_MCRC                    2u
+#define ISL_CHK_NONE                    3u
+
+/* KIND values */
+#define ISL_KIND_EXPRESS                0u
+#define ISL_KIND_START                  1u
+#define ISL_KIND_CONT                   2u
+#define ISL_KIND_VERIFY                 3u
+#define ISL_KIND_RESPOND                4u
+#define ISL_KIND_BAD_SMD                5u
+
+/* Word 2 of a line-event record */
+#define ISL_LINE_KIND_SHIFT             0u
+#define ISL_LINE_KIND_MASK              0x0000000000000003ull
+#define ISL_LINE_OS_DATA_SHIFT          8u
+#define ISL_LINE_OS_DATA_MASK           0x00000000FFFFFF00ull
+#define ISL_LINE_ERROR                  0u
+#define ISL_LINE_LOCAL_FAULT            1u
+#define ISL_LINE_REMOTE_FAULT           2u
+#define ISL_LINE_OTHER_OS               3u
+
+/* Drop markers, words 2 and 3 */
+#define ISL_DROP_RECORDS_SHIFT          0u
+#define ISL_DROP_RECORDS_MASK           0x00000000FFFFFFFFull
+#define ISL_DROP_OCTETS_SHIFT           32u
+#define ISL_DROP_OCTETS_MASK            0xFFFFFFFF00000000ull
+#define ISL_DROP_FIRST_SEQ_SHIFT        0u
+#define ISL_DROP_FIRST_SEQ_MASK         0x00000000FFFFFFFFull
+#define ISL_DROP_SPAN_NS_SHIFT          32u
+#define ISL_DROP_SPAN_NS_MASK           0xFFFFFFFF00000000ull
+
+/* -----------------------------------------------------------------------------
+ * Completion entries, 32 octets, offsets in octets
+ * ----------------------------------------------------------------------------- */
+#define ISL_CMPL_OCTETS                 32u
+#define ISL_CMPL_OCTETS_OFF             0u
+#define ISL_CMPL_OCTETS_MASK            0x001FFFFFu
+#define ISL_CMPL_RECORDS_OFF            4u
+#define ISL_CMPL_FIRST_OFF              8u
+#define ISL_CMPL_LAST_OFF               16u
+#define ISL_CMPL_FLAGS_OFF              24u
+#define ISL_CMPL_DESC_MASK              0x000000FFu
+#define ISL_CMPL_ERROR                  0x00000100u
+#define ISL_CMPL_TIMER                  0x00000200u
+#define ISL_CMPL_CLOSE_SHIFT            10u
+#define ISL_CMPL_CLOSE_MASK             0x00001C00u
+#define ISL_CMPL_PHASE                  0x80000000u
+
+/* =============================================================================
+ * Helpers
+ * ============================================================================= */
+static inline uint32_t isl_get32(uint32_t word, uint32_t mask, unsigned shift)
+{
+    return (word & mask) >> shift;
+}
+
+static inline uint32_t isl_put32(uint32_t word, uint32_t mask, unsigned shift, uint32_t value)
+{
+    return (word & ~mask) | ((value << shift) & mask);
+}
+
+static inline uint64_t isl_get64(uint64_t word, uint64_t mask, unsigned shift)
+{
+    return (word & mask) >> shift;
+}
+
+/* Code table entry n taken from the word CODE_k that holds it */
+static inline uint8_t isl_code_entry(uint32_t code_word, unsigned entry)
+{
+    return (uint8_t)(code_word >> (8u * (entry & 3u)));
+}
+
+static inline uint32_t isl_code_put(uint32_t code_word, unsigned entry, uint8_t value)
+{
+    unsigned shift = 8u * (entry & 3u);
+    return (code_word & ~(0xFFu << shift)) | ((uint32_t)value << shift);
+}
+
+/* Latency compensation in 2^-16 ns from whole and fractional ns */
+static inline uint32_t isl_latcomp(uint32_t ns, uint32_t frac16)
+{
+    return (ns << ISL_PORT_LATCOMP_FRAC_BITS) | (frac16 & 0xFFFFu);
+}
+
+/* Record header word 0 */
+static inline unsigned isl_rec_len(uint64_t word0)
+{
+    return (unsigned)isl_get64(word0, ISL_REC_LEN_MASK, ISL_REC_LEN_SHIFT);
+}
+
+static inline unsigned isl_rec_type(uint64_t word0)
+{
+    return (unsigned)isl_get64(word0, ISL_REC_TYPE_MASK, ISL_REC_TYPE_SHIFT);
+}
+
+static inline unsigned isl_rec_port(uint64_t word0)
+{
+    return (unsigned)isl_get64(word0, ISL_REC_PORT_MASK, ISL_REC_PORT_SHIFT);
+}
+
+static inline unsigned isl_rec_caplen(uint64_t word0)
+{
+    return (unsigned)isl_get64(word0, ISL_REC_CAPLEN_MASK, ISL_REC_CAPLEN_SHIFT);
+}
+
+#endif /* ISL_TSN_REGS_H */
