@@ -1,0 +1,179 @@
+// =============================================================================
+// isl_capture_packer_checker.sv : capture packer assertions
+// =============================================================================
+
+module isl_capture_packer_checker (
+    input wire        clk,
+    input wire        rst_n,
+    // record lane
+    input wire        s_item_valid,
+    input wire        s_item_ready,
+    input wire [ 1:0] s_item_kind,
+    input wire [ 1:0] s_item_port,
+    input wire [79:0] s_item_time,
+    input wire [11:0] s_item_addr,
+    input wire [10:0] s_item_len,
+    // record buffers
+    input wire [ 3:0] m_rd_valid,
+    input wire [ 3:0] m_rd_ready,
+    input wire [35:0] m_rd_addr,
+    input wire [ 3:0] s_rd_valid,
+    input wire [ 3:0] m_rel_valid,
+    input wire        step_ack,
+    // DMA
+    input wire        s_stg_rd_valid,
+    input wire        s_stg_rd_ready,
+    input wire [11:0] s_stg_rd_line,
+    input wire        m_stg_rd_valid,
+    input wire [12:0] stg_commit_ptr,
+    input wire [12:0] stg_free_ptr,
+    input wire        m_buf_valid,
+    input wire        m_buf_ready,
+    input wire [20:0] m_buf_bytes,
+    input wire [31:0] m_buf_records,
+    input wire [63:0] m_buf_first,
+    input wire [63:0] m_buf_last,
+    input wire [ 3:0] m_buf_flags,
+    input wire        dma_buf_done,
+    input wire        dma_error
+);
+
+    // =========================================================================
+    // Handshakes
+    // =========================================================================
+    a_item_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(s_item_valid));
+    a_item_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_item_valid && !s_item_ready |=> s_item_valid && $stable(
+        {s_item_kind, s_item_port, s_item_time, s_item_addr, s_item_len}
+    ));
+    a_item_len :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_item_valid && s_item_kind == 2'd0 |-> s_item_len != 11'd0);
+    a_item_no_take_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !s_item_ready);
+
+    a_buf_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_buf_valid));
+    a_buf_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_buf_valid && !m_buf_ready |=> m_buf_valid && $stable(
+        {m_buf_bytes, m_buf_records, m_buf_first, m_buf_last, m_buf_flags}
+    ));
+    a_buf_not_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_buf_valid |-> m_buf_bytes != 21'd0 || m_buf_records > 32'd16384);
+
+    a_stg_req_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {s_stg_rd_valid, m_stg_rd_valid}
+    ));
+    a_stg_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_stg_rd_valid && !s_stg_rd_ready |=> s_stg_rd_valid && $stable(
+        s_stg_rd_line
+    ));
+    a_stg_no_take_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !s_stg_rd_ready);
+
+    genvar p;
+    generate
+        for (p = 0; p < 4; p = p + 1) begin : g_port
+            a_rd_known :
+            assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+                {m_rd_valid[p], m_rel_valid[p]}
+            ));
+            a_rd_stable :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                m_rd_valid[p] && !m_rd_ready[p] |=> m_rd_valid[p] && $stable(
+                m_rd_addr[p*9+:9]
+            ));
+        end
+    endgenerate
+
+    a_one_read :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_rd_valid));
+    a_one_release :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(m_rel_valid));
+    a_step_ack_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) step_ack |=> !step_ack);
+
+    // =========================================================================
+    // Queues
+    // =========================================================================
+    a_op_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) u_copier.op_push |-> !u_copier.op_full);
+    a_op_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) u_copier.op_pop |-> !u_copier.op_empty);
+    a_rq_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) u_copier.rq_push |-> !u_copier.rq_full);
+    a_rq_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) u_copier.rq_pop |-> !u_copier.rq_empty);
+
+    generate
+        for (p = 0; p < 4; p = p + 1) begin : g_ret
+            a_credit :
+            assert property (@(posedge clk) disable iff (!rst_n) u_copier.credit_reg[p] <= 3'd4);
+            a_ret_count :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                u_copier.ret_cnt_reg[p] <= u_copier.credit_reg[p]);
+            a_ret_expected :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                s_rd_valid[p] |-> u_copier.credit_reg[p] > u_copier.ret_cnt_reg[p]);
+            a_ret_underflow :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                u_copier.fifo_pop[p] |-> u_copier.ret_cnt_reg[p] != 3'd0);
+        end
+    endgenerate
+
+    a_open_bufs_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.act_go && isl_capture_packer.action == 3'd2 |-> !isl_capture_packer.nb_full);
+    a_done_expected :
+    assert property (@(posedge clk) disable iff (!rst_n) dma_buf_done && !isl_capture_packer.err_reg |-> !isl_capture_packer.nb_empty);
+
+    // =========================================================================
+    // Invariants
+    // =========================================================================
+    wire [12:0] committed = stg_commit_ptr - stg_free_ptr;
+    wire [11:0] request_offset = s_stg_rd_line - stg_free_ptr[11:0];
+    wire [12:0] allocated = isl_capture_packer.alloc_line - stg_free_ptr;
+
+    a_line_fill :
+    assert property (@(posedge clk) disable iff (!rst_n) u_copier.wp_reg <= 4'd8);
+    a_close_on_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_copier.close_load |-> u_copier.wp_reg == 4'd8);
+    a_committed_range :
+    assert property (@(posedge clk) disable iff (!rst_n) committed <= 13'd4096);
+    a_allocated_range :
+    assert property (@(posedge clk) disable iff (!rst_n) isl_capture_packer.err_reg || allocated <= 13'd4095);
+    a_commit_forward :
+    assert property (@(posedge clk) disable iff (!rst_n) 13'(stg_commit_ptr - $past(
+        stg_free_ptr
+    )) >= 13'($past(
+        stg_commit_ptr
+    ) - $past(
+        stg_free_ptr
+    )));
+    a_request_committed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_stg_rd_valid |-> {1'b0, request_offset} < committed || isl_capture_packer.err_reg);
+    a_no_commit_after_error :
+    assert property (@(posedge clk) disable iff (!rst_n) isl_capture_packer.err_reg |=> $stable(
+        stg_commit_ptr
+    ) || !isl_capture_packer.err_reg);
+
+    wire [12:0] commit_past_end = stg_commit_ptr - u_staging.end_ptr_reg;
+
+    a_hold_next_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_buf_valid |-> commit_past_end == 13'd0 || commit_past_end[12]);
+    a_used_aligned_close :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.act_go && isl_capture_packer.action == 3'd2 |-> isl_capture_packer.used_reg[2:0] == 3'd0 && isl_capture_packer.used_reg != 18'd0);
+
+endmodule
+
+bind isl_capture_packer isl_capture_packer_checker u_checker (.*);
