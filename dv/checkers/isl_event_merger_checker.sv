@@ -1,0 +1,268 @@
+// =============================================================================
+// isl_event_merger_checker.sv : record lane assertions
+// =============================================================================
+
+`include "isl_defs.vh"
+`include "isl_event_merger.vh"
+
+// =============================================================================
+// Record lane
+// =============================================================================
+module isl_event_merger_checker #(
+    parameter logic [47:0] D_REC_NS = `ISL_EM_D_REC_NS,
+    parameter logic [47:0] LAG_NS   = `ISL_EM_LAG_NS
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [                `ISL_PORTS-1:0] s_desc_valid,
+    input logic [                `ISL_PORTS-1:0] s_desc_ready,
+    input logic [    `ISL_PORTS*`ISL_TIME_W-1:0] s_desc_time,
+    input logic [`ISL_PORTS*`ISL_RB_WORD_AW-1:0] s_desc_addr,
+    input logic [ `ISL_PORTS*`ISL_REC_LEN_W-1:0] s_desc_len,
+    input logic                                  step_pending,
+    input logic                                  m_item_valid,
+    input logic                                  m_item_ready,
+    input logic [               `ISL_ITEM_W-1:0] m_item_kind,
+    input logic [               `ISL_PORT_W-1:0] m_item_port,
+    input logic [               `ISL_TIME_W-1:0] m_item_time,
+    input logic [           `ISL_RB_WORD_AW-1:0] m_item_addr,
+    input logic [            `ISL_REC_LEN_W-1:0] m_item_len,
+    input logic                                  m_item_late,
+    input logic [                `ISL_CNT_W-1:0] late_count,
+    input logic [                  `ISL_PORTS:0] go,
+    input logic [               `ISL_TIME_W-1:0] core_time,
+    input logic [ `ISL_PORTS*`ISL_LATCOMP_W-1:0] cfg_latcomp,
+    input logic                                  warm,
+    input logic [               `ISL_TIME_W-1:0] rt_reg,
+    input logic                                  rt_neg_reg,
+    input logic [    `ISL_PORTS*`ISL_TIME_W-1:0] idle_bound
+);
+
+  localparam P = `ISL_PORTS;
+  localparam TW = `ISL_TIME_W;
+  localparam AW = `ISL_RB_WORD_AW;
+  localparam LW = `ISL_REC_LEN_W;
+  localparam CW = `ISL_LATCOMP_W;
+  localparam logic [TW-1:0] D_REC = {16'd0, D_REC_NS, 16'd0};
+  localparam logic [TW-1:0] LAG = {16'd0, LAG_NS, 16'd0};
+
+  logic          item_take;
+  logic [TW-1:0] prev_time;
+  logic          prev_seen;
+  logic          step_again_ok;
+
+  assign item_take = m_item_valid & m_item_ready;
+
+  // -------------------------------------------------------------------------
+  // Reference state
+  // -------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_seen     <= 1'b0;
+      prev_time     <= '0;
+      step_again_ok <= 1'b1;
+    end else begin
+      if (item_take) begin
+        prev_seen <= 1'b1;
+        prev_time <= m_item_time;
+      end
+      if (!step_pending) begin
+        step_again_ok <= 1'b1;
+      end else if (item_take && m_item_kind == `ISL_ITEM_STEP) begin
+        step_again_ok <= 1'b0;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Item handshake
+  // -------------------------------------------------------------------------
+  a_item_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_item_valid));
+
+  a_item_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_item_valid |-> !$isunknown(
+      {m_item_kind, m_item_port, m_item_time, m_item_addr, m_item_len, m_item_late}
+  ));
+
+  a_item_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && m_item_valid && !m_item_ready |=>
+        m_item_valid && $stable(
+      {m_item_kind, m_item_port, m_item_time, m_item_addr, m_item_len, m_item_late}
+  ));
+
+  a_item_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_item_valid);
+
+  // -------------------------------------------------------------------------
+  // Descriptor handshake
+  // -------------------------------------------------------------------------
+  a_desc_ready_known :
+  assert property (@(posedge clk) !$isunknown(s_desc_ready));
+
+  a_desc_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> s_desc_ready == '0);
+
+  for (genvar p = 0; p < P; p++) begin : g_port
+    a_desc_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+            rst_n && s_desc_valid[p] && !s_desc_ready[p] |=> s_desc_valid[p] &&
+            $stable(
+        {s_desc_time[p*TW+:TW], s_desc_addr[p*AW+:AW], s_desc_len[p*LW+:LW]}
+    ));
+  end
+
+  // -------------------------------------------------------------------------
+  // Lane invariants
+  // -------------------------------------------------------------------------
+  a_one_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(go));
+
+  a_time_order :
+  assert property (@(posedge clk) disable iff (!rst_n) item_take && prev_seen |->
+        m_item_time >= prev_time);
+
+  a_late_raised :
+  assert property (@(posedge clk) disable iff (!rst_n) item_take && m_item_late && prev_seen |->
+        m_item_time == prev_time);
+
+  a_step_once :
+  assert property (@(posedge clk) disable iff (!rst_n) item_take &&
+        m_item_kind == `ISL_ITEM_STEP |-> step_again_ok);
+
+  // -------------------------------------------------------------------------
+  // Delayed core time, three cycles behind at the compare stage
+  // -------------------------------------------------------------------------
+  a_release_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) warm && !rt_neg_reg |->
+        rt_reg + D_REC == $past(
+      core_time, 3
+  ));
+
+  a_release_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) warm |-> rt_neg_reg == ($past(
+      core_time, 3
+  ) < D_REC));
+
+  for (genvar p = 0; p < P; p++) begin : g_idle
+    a_idle_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) warm |-> idle_bound[p*TW+:TW] == (($past(
+        core_time, 3
+    ) > {48'd0, $past(
+        cfg_latcomp[p*CW+:CW], 3
+    )} + LAG) ? $past(
+        core_time, 3
+    ) - ({48'd0, $past(
+        cfg_latcomp[p*CW+:CW], 3
+    )} + LAG) : '0));
+  end
+
+  a_late_count_step :
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) |-> late_count == $past(
+      late_count
+  ) || late_count == $past(
+      late_count
+  ) + 1);
+
+endmodule
+
+// =============================================================================
+// Descriptor queue
+// =============================================================================
+module isl_desc_fifo_checker #(
+    parameter DEPTH = 1024,
+    parameter CNT_W = 11
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             s_ready,
+    input logic             m_valid,
+    input logic             m_ready,
+    input logic [CNT_W-1:0] ram_count_reg,
+    input logic             ram_write,
+    input logic             ram_read,
+    input logic             inflight_reg,
+    input logic             push,
+    input logic             pop,
+    input logic             head_valid_reg,
+    input logic             spare_valid_reg
+);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_count_reg <= DEPTH);
+
+  a_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> ram_count_reg < DEPTH);
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> ram_count_reg != '0);
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_ready |-> m_valid);
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |->
+        !(head_valid_reg && spare_valid_reg && !pop));
+
+  a_no_hidden_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (ram_count_reg != '0) || inflight_reg |-> head_valid_reg);
+
+  a_spare_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid_reg |-> head_valid_reg);
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_ready);
+
+endmodule
+
+bind isl_event_merger isl_event_merger_checker #(
+    .D_REC_NS(D_REC_NS),
+    .LAG_NS  (LAG_NS)
+) u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_desc_valid(s_desc_valid),
+    .s_desc_ready(s_desc_ready),
+    .s_desc_time (s_desc_time),
+    .s_desc_addr (s_desc_addr),
+    .s_desc_len  (s_desc_len),
+    .step_pending(step_pending),
+    .m_item_valid(m_item_valid),
+    .m_item_ready(m_item_ready),
+    .m_item_kind (m_item_kind),
+    .m_item_port (m_item_port),
+    .m_item_time (m_item_time),
+    .m_item_addr (m_item_addr),
+    .m_item_len  (m_item_len),
+    .m_item_late (m_item_late),
+    .late_count  (late_count),
+    .go          (go),
+    .core_time   (core_time),
+    .cfg_latcomp (cfg_latcomp),
+    .warm        (warm_reg[WARM_W-1]),
+    .rt_reg      (rt_reg),
+    .rt_neg_reg  (rt_neg_reg),
+    .idle_bound  ({g_port[3].idle_reg, g_port[2].idle_reg, g_port[1].idle_reg, g_port[0].idle_reg})
+);
+
+bind isl_desc_fifo isl_desc_fifo_checker #(
+    .DEPTH(DEPTH),
+    .CNT_W(ADDR_W + 1)
+) u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_ready        (s_ready),
+    .m_valid        (m_valid),
+    .m_ready        (m_ready),
+    .ram_count_reg  (ram_count_reg),
+    .ram_write      (ram_write),
+    .ram_read       (ram_read),
+    .inflight_reg   (inflight_reg),
+    .push           (push),
+    .pop            (pop),
+    .head_valid_reg (head_valid_reg),
+    .spare_valid_reg(spare_valid_reg)
+);
