@@ -1,0 +1,226 @@
+// =============================================================================
+// isl_record_builder_checker.sv : assertions for the record builder
+// =============================================================================
+
+module isl_record_builder_checker #(
+    parameter POOL = 8
+) (
+    input wire            clk,
+    input wire            rst_n,
+    input wire            s_rx_valid,
+    input wire            s_rx_ready,
+    input wire            m_desc_valid,
+    input wire            m_desc_ready,
+    input wire [    79:0] m_desc_time,
+    input wire [    11:0] m_desc_addr,
+    input wire [    10:0] m_desc_len,
+    input wire            wm_busy,
+    input wire [    79:0] wm_time,
+    input wire            s_rd_valid,
+    input wire            s_rd_ready,
+    input wire            m_rd_valid,
+    input wire            s_rel_valid,
+    input wire [    10:0] s_rel_len,
+    input wire            is_start,
+    input wire            is_line,
+    input wire            open_reg,
+    input wire            p2_valid_reg,
+    input wire [     2:0] dq_count_reg,
+    input wire [    12:0] head_ptr_reg,
+    input wire [    12:0] tail_ptr_reg,
+    input wire            begin_valid,
+    input wire            tail_valid_reg,
+    input wire            word_alloc,
+    input wire [POOL-1:0] free_mask,
+    input wire [POOL-1:0] pend_reg,
+    input wire [POOL-1:0] written
+);
+
+  localparam DQ_DEPTH = 4;
+  localparam BUF_WORDS = 4096;
+
+  logic [79:0] last_desc_time;
+  logic        last_desc_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_desc_valid <= 1'b0;
+    end else if (m_desc_valid && m_desc_ready) begin
+      last_desc_time  <= m_desc_time;
+      last_desc_valid <= 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Receive entries
+  // -------------------------------------------------------------------------
+  a_rx_ready :
+  assert property (@(posedge clk) rst_n |-> s_rx_ready)
+  else $error("s_rx_ready low outside reset");
+
+  a_rx_not_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_rx_ready)
+  else $error("s_rx_ready high in reset");
+
+  a_start_between :
+  assert property (@(posedge clk) disable iff (!rst_n) is_start || is_line |-> !open_reg)
+  else $error("START or LINE entry inside an mPacket");
+
+  // -------------------------------------------------------------------------
+  // Descriptors and watermark
+  // -------------------------------------------------------------------------
+  a_desc_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_desc_valid, wm_busy}))
+  else $error("descriptor valid or watermark busy unknown");
+
+  a_desc_fields_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_desc_valid |-> !$isunknown(
+      {m_desc_time, m_desc_addr, m_desc_len}
+  ))
+  else $error("descriptor fields unknown");
+
+  a_desc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_desc_valid && !m_desc_ready |=> m_desc_valid && $stable(
+      {m_desc_time, m_desc_addr, m_desc_len}
+  ))
+  else $error("descriptor changed before it was taken");
+
+  a_desc_len :
+  assert property (@(posedge clk) disable iff (!rst_n) m_desc_valid |-> m_desc_len >= 11'd4)
+  else $error("descriptor length out of range");
+
+  a_desc_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_desc_valid && last_desc_valid |-> m_desc_time >= last_desc_time)
+  else $error("descriptor times decrease");
+
+  a_wm_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wm_busy |-> !$isunknown(wm_time))
+  else $error("watermark time unknown");
+
+  a_wm_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        m_desc_valid |-> wm_busy && wm_time <= m_desc_time)
+  else $error("watermark above a waiting descriptor");
+
+  a_dq_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        p2_valid_reg |-> dq_count_reg < DQ_DEPTH || (m_desc_valid && m_desc_ready))
+  else $error("descriptor queue overflow");
+
+  a_dq_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) m_desc_valid |-> dq_count_reg != 3'd0)
+  else $error("descriptor from an empty queue");
+
+  // -------------------------------------------------------------------------
+  // Record buffer space
+  // -------------------------------------------------------------------------
+  a_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        13'(head_ptr_reg - tail_ptr_reg) <= 13'(BUF_WORDS))
+  else $error("record buffer holds more than its size");
+
+  a_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        s_rel_valid |-> {2'd0, s_rel_len} <= 13'(head_ptr_reg - tail_ptr_reg))
+  else $error("release beyond the written records");
+
+  // -------------------------------------------------------------------------
+  // Line pool
+  // -------------------------------------------------------------------------
+  a_pool_begin :
+  assert property (@(posedge clk) disable iff (!rst_n) begin_valid |-> $countones(
+      free_mask
+  ) >= (tail_valid_reg ? 1 : 2))
+  else $error("no free line register for a record start");
+
+  a_pool_word :
+  assert property (@(posedge clk) disable iff (!rst_n) word_alloc |-> free_mask != '0)
+  else $error("no free line register for a data line");
+
+  a_written_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (written & ~pend_reg) == '0)
+  else $error("line written without a pending flag");
+
+  // -------------------------------------------------------------------------
+  // Read port
+  // -------------------------------------------------------------------------
+  a_read_return :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> $past(
+      s_rd_valid && s_rd_ready
+  ))
+  else $error("read data without a request");
+
+  a_read_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_rd_ready, m_rd_valid}))
+  else $error("read handshake unknown");
+
+endmodule
+
+bind isl_record_builder isl_record_builder_checker #(
+    .POOL(POOL)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_rx_valid    (s_rx_valid),
+    .s_rx_ready    (s_rx_ready),
+    .m_desc_valid  (m_desc_valid),
+    .m_desc_ready  (m_desc_ready),
+    .m_desc_time   (m_desc_time),
+    .m_desc_addr   (m_desc_addr),
+    .m_desc_len    (m_desc_len),
+    .wm_busy       (wm_busy),
+    .wm_time       (wm_time),
+    .s_rd_valid    (s_rd_valid),
+    .s_rd_ready    (s_rd_ready),
+    .m_rd_valid    (m_rd_valid),
+    .s_rel_valid   (s_rel_valid),
+    .s_rel_len     (s_rel_len),
+    .is_start      (is_start),
+    .is_line       (is_line),
+    .open_reg      (open_reg),
+    .p2_valid_reg  (p2_valid_reg),
+    .dq_count_reg  (dq_count_reg),
+    .head_ptr_reg  (head_ptr_reg),
+    .tail_ptr_reg  (tail_ptr_reg),
+    .begin_valid   (u_buffer.begin_valid),
+    .tail_valid_reg(u_buffer.tail_valid_reg),
+    .word_alloc    (u_buffer.word_alloc),
+    .free_mask     (u_buffer.free_mask),
+    .pend_reg      (u_buffer.pend_reg),
+    .written       (u_buffer.write_onehot)
+);
+
+// -----------------------------------------------------------------------------
+// Line pool of the record buffer
+// -----------------------------------------------------------------------------
+module isl_record_buffer_checker #(
+    parameter POOL = 8
+) (
+    input wire            clk,
+    input wire            rst_n,
+    input wire [POOL-1:0] pend_reg,
+    input wire [     8:0] line_addr_reg[POOL]
+);
+
+  // Two pending registers for one line would let an older write land last
+  for (genvar i = 0; i < POOL; i++) begin : g_first
+    for (genvar j = i + 1; j < POOL; j++) begin : g_second
+      a_one_pending_per_line :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pend_reg[i] && pend_reg[j] |-> line_addr_reg[i] != line_addr_reg[j])
+      else $error("line %0d pending in two registers", line_addr_reg[i]);
+    end
+  end
+
+endmodule
+
+bind isl_record_buffer isl_record_buffer_checker #(
+    .POOL(POOL)
+) u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pend_reg     (pend_reg),
+    .line_addr_reg(line_addr_reg)
+);

@@ -1,0 +1,2 @@
+dv/models/fakeram7_256x256.v
+dv/models/fakeregfile_128x64.v

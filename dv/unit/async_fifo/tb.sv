@@ -1,0 +1,267 @@
+// =============================================================================
+// tb.sv : receive FIFO testbench, two clocks and one-sided resets
+// =============================================================================
+
+`timescale 1ns / 1fs
+
+module tb;
+
+  localparam WIDTH = 106;
+  localparam ADDR_W = 4;
+  localparam MIN_READS = 20000;
+  localparam MIN_RESETS = 8;
+  localparam RUN_CYCLES = 60000;
+  localparam GEN_W = 16;
+  localparam TAG_W = 32;
+
+  // -------------------------------------------------------------------------
+  // Clocks 100 ppm above and below nominal, swapped halfway through
+  // -------------------------------------------------------------------------
+  reg  wr_clk = 0;
+  reg  rd_clk = 0;
+  real wr_half;
+  real rd_half;
+
+  initial begin
+    wr_half = 1.28 * (1.0 + 100e-6);
+    rd_half = 1.28 * (1.0 - 100e-6);
+    forever #(wr_half) wr_clk = ~wr_clk;
+  end
+
+  initial begin
+    #0.37;
+    forever #(rd_half) rd_clk = ~rd_clk;
+  end
+
+  longint wr_edges = 0;
+  longint rd_edges = 0;
+  longint wr_edges_half = 0;
+  longint rd_edges_half = 0;
+  always @(posedge wr_clk) wr_edges++;
+  always @(posedge rd_clk) rd_edges++;
+
+  reg              wr_rst_n = 0;
+  reg              rd_rst_n = 0;
+  reg              s_valid = 0;
+  reg  [WIDTH-1:0] s_data = '0;
+  wire             wr_open;
+  wire             wr_overflow;
+  wire             m_valid;
+  reg              m_ready = 0;
+  wire [WIDTH-1:0] m_data;
+  wire             m_src_reset;
+
+  isl_async_fifo #(
+      .WIDTH (WIDTH),
+      .ADDR_W(ADDR_W)
+  ) u_dut (
+      .wr_clk     (wr_clk),
+      .wr_rst_n   (wr_rst_n),
+      .s_valid    (s_valid),
+      .s_data     (s_data),
+      .wr_open    (wr_open),
+      .wr_overflow(wr_overflow),
+      .rd_clk     (rd_clk),
+      .rd_rst_n   (rd_rst_n),
+      .m_valid    (m_valid),
+      .m_ready    (m_ready),
+      .m_data     (m_data),
+      .m_src_reset(m_src_reset)
+  );
+
+  // -------------------------------------------------------------------------
+  // Scoreboard
+  // -------------------------------------------------------------------------
+  // Every word carries a unique tag and the reset generation it was written
+  // in. A reset of either side starts a new generation, and words of an older
+  // generation may be lost but never read once the read side has seen the
+  // flush.
+  typedef struct {
+    int unsigned tag;
+    int unsigned gen;
+  } word_t;
+
+  word_t       accepted               [$];
+  int unsigned generation = 0;
+  int unsigned min_gen = 0;
+  int unsigned next_tag = 1;
+  int          reads = 0;
+  int          errors = 0;
+  int          overflows = 0;
+  int          resets_wr = 0;
+  int          resets_rd = 0;
+  int          first_cycle_writes = 0;
+  int          first_cycle_reads = 0;
+  bit          traffic_on = 1;
+  bit          pending_valid = 0;
+  word_t       pending_word;
+  int          fill_mode = 0;
+
+  function automatic [WIDTH-1:0] make_word(int unsigned tag, int unsigned gen);
+    logic [WIDTH-1:0] word;
+    word = {$urandom(), $urandom(), $urandom(), $urandom()};
+    word[TAG_W-1:0] = tag;
+    word[TAG_W+GEN_W-1:TAG_W] = GEN_W'(gen);
+    // Check field over the tag so a corrupted word is caught
+    word[WIDTH-1:WIDTH-TAG_W] = tag ^ 32'hA5A5_5A5A;
+    return word;
+  endfunction
+
+  // Writer: presents a word in most cycles, including every cycle in reset
+  // and the first cycle after it.
+  always @(posedge wr_clk) begin
+    if (pending_valid) begin
+      if (wr_overflow) overflows++;
+      else accepted.push_back(pending_word);
+      pending_valid <= 0;
+    end
+    if (s_valid && wr_open && wr_rst_n) begin
+      pending_valid <= 1;
+      pending_word  <= '{tag: s_data[TAG_W-1:0], gen: s_data[TAG_W+GEN_W-1:TAG_W]};
+    end
+    if (traffic_on && (!wr_rst_n || $urandom_range(0, 99) < 92)) begin
+      s_valid  <= 1;
+      s_data   <= make_word(next_tag, generation);
+      next_tag <= next_tag + 1;
+    end else begin
+      s_valid <= 0;
+    end
+  end
+
+  // Reader with phases of backpressure that fill the FIFO
+  always @(posedge rd_clk) begin
+    if (m_src_reset || !rd_rst_n) min_gen = generation;
+    if (!rd_rst_n) m_ready <= 1;
+    if (m_valid && m_ready && rd_rst_n) begin
+      int unsigned tag;
+      int unsigned gen;
+      bit found;
+      tag = m_data[TAG_W-1:0];
+      gen = m_data[TAG_W+GEN_W-1:TAG_W];
+      reads++;
+      if (m_data[WIDTH-1:WIDTH-TAG_W] != (tag ^ 32'hA5A5_5A5A)) begin
+        errors++;
+        $display("ERROR %0t: corrupted word, tag %0d", $time, tag);
+      end
+      if (gen < min_gen) begin
+        errors++;
+        $display("ERROR %0t: stale word tag %0d of generation %0d read after flush", $time, tag,
+                 gen);
+      end
+      found = 0;
+      while (accepted.size() > 0 && !found) begin
+        if (accepted[0].tag == tag) begin
+          found = 1;
+        end else if (accepted[0].gen < gen) begin
+          // Lost to a reset, allowed
+        end else begin
+          errors++;
+          $display("ERROR %0t: word tag %0d lost, read tag %0d", $time, accepted[0].tag, tag);
+        end
+        void'(accepted.pop_front());
+      end
+      if (!found) begin
+        errors++;
+        $display("ERROR %0t: word tag %0d read but never accepted", $time, tag);
+      end
+    end
+    if (rd_rst_n)
+      case (fill_mode)
+        0: m_ready <= 1;
+        1: m_ready <= ($urandom_range(0, 3) == 0);
+        default: m_ready <= ($urandom_range(0, 1) == 0);
+      endcase
+  end
+
+  // First access after each reset
+  reg wr_rst_d = 0;
+  reg rd_rst_d = 0;
+  always @(posedge wr_clk) begin
+    wr_rst_d <= wr_rst_n;
+    if (wr_rst_n && !wr_rst_d && s_valid) first_cycle_writes++;
+  end
+  always @(posedge rd_clk) begin
+    rd_rst_d <= rd_rst_n;
+    if (rd_rst_n && !rd_rst_d && m_ready) first_cycle_reads++;
+  end
+
+  // -------------------------------------------------------------------------
+  // Sequence
+  // -------------------------------------------------------------------------
+  task automatic reset_write_side();
+    @(posedge wr_clk);
+    generation++;
+    wr_rst_n <= 0;
+    repeat ($urandom_range(1, 6)) @(posedge wr_clk);
+    wr_rst_n <= 1;
+    resets_wr++;
+  endtask
+
+  task automatic reset_read_side();
+    @(posedge rd_clk);
+    generation++;
+    rd_rst_n <= 0;
+    repeat ($urandom_range(1, 6)) @(posedge rd_clk);
+    rd_rst_n <= 1;
+    resets_rd++;
+  endtask
+
+  initial begin
+    repeat (4) @(posedge wr_clk);
+    wr_rst_n = 1;
+    rd_rst_n = 1;
+
+    for (int round = 0; round < 12; round++) begin
+      fill_mode = round % 3;
+      if (round == 6) begin
+        $display("MEASURE async_fifo: write clock %0.0f ppm from the read clock in the first half",
+                 1.0e6 * (real'(wr_edges) - real'(rd_edges)) / real'(rd_edges));
+        wr_edges_half = wr_edges;
+        rd_edges_half = rd_edges;
+        wr_half = 1.28 * (1.0 - 100e-6);
+        rd_half = 1.28 * (1.0 + 100e-6);
+      end
+      repeat ($urandom_range(2000, 5000)) @(posedge rd_clk);
+      if (round % 2 == 0) reset_write_side();
+      else reset_read_side();
+    end
+
+    // Both at once, then drain
+    fork
+      reset_write_side();
+      reset_read_side();
+    join
+    fill_mode = 0;
+    repeat (3000) @(posedge rd_clk);
+    traffic_on = 0;
+    repeat (200) @(posedge rd_clk);
+
+    while (accepted.size() > 0 && accepted[0].gen < generation) void'(accepted.pop_front());
+    if (accepted.size() != 0) begin
+      errors++;
+      $display("ERROR: %0d accepted words never read", accepted.size());
+    end
+
+    $display("RESULT async_fifo: %0d reads, %0d overflows, %0d write resets, %0d read resets",
+             reads, overflows, resets_wr, resets_rd);
+    $display(
+        "MEASURE async_fifo: write clock %0.0f ppm from the read clock in the second half",
+        1.0e6 * (real'(wr_edges - wr_edges_half) - real'(rd_edges - rd_edges_half)) / real'(rd_edges - rd_edges_half));
+    $display("RESULT async_fifo: writes in the first cycle after reset %0d, reads %0d",
+             first_cycle_writes, first_cycle_reads);
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    if (reads < MIN_READS) $fatal(1, "TEST FAILED: %0d reads, minimum %0d", reads, MIN_READS);
+    if (resets_wr + resets_rd < MIN_RESETS) $fatal(1, "TEST FAILED: too few resets");
+    if (overflows == 0) $fatal(1, "TEST FAILED: full FIFO never reached");
+    if (first_cycle_writes < resets_wr) $fatal(1, "TEST FAILED: missing first-cycle writes");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(RUN_CYCLES * 2.56 * 2);
+    $fatal(1, "TEST FAILED: watchdog expired");
+  end
+
+endmodule

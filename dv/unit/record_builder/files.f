@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/lib/isl_ram_sp.v
+rtl/isl_record_buffer.v
+rtl/isl_record_builder.v
+dv/models/fakeram7_256x256.v
+dv/checkers/isl_record_builder_checker.sv
+dv/unit/record_builder/tb.sv

@@ -1,0 +1,881 @@
+// =============================================================================
+// tb.sv : record builder testbench with reference model and packer
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+`include "isl_defs.vh"
+`include "isl_record_builder.vh"
+
+class record_t;
+  logic [79:0] time_key;
+  int          addr;
+  int          len;
+  logic [63:0] words    [$];
+endclass
+
+module tb;
+
+  // -------------------------------------------------------------------------
+  // Parameters
+  // -------------------------------------------------------------------------
+  localparam PORT = 2;
+  localparam MAX_IDLE = `ISL_BLD_MAX_IDLE;
+  localparam BUF_WORDS = 4096;
+  localparam MIN_RECORDS = 3000;
+  localparam MIN_DROPS = 50;
+  localparam MIN_WORDS = 50000;
+  localparam WATCHDOG = 2000000;
+
+  reg clk = 0;
+  always #1.28 clk = ~clk;
+
+  reg             rst_n = 0;
+  reg  [    79:0] core_time = '0;
+  reg             cfg_apply = 0;
+  reg  [    63:0] cfg_key = '0;
+  reg  [    13:0] cfg_snap_len = 14'd128;
+  reg             cfg_filter_en = 0;
+  reg  [     7:0] cfg_filter_mask = '0;
+  reg             s_rx_valid = 0;
+  wire            s_rx_ready;
+  reg  [   105:0] s_rx_entry = '0;
+  reg             s_rx_src_reset = 0;
+  wire            m_desc_valid;
+  reg             m_desc_ready = 1;
+  wire [    79:0] m_desc_time;
+  wire [    11:0] m_desc_addr;
+  wire [    10:0] m_desc_len;
+  wire            wm_busy;
+  wire [    79:0] wm_time;
+  reg             s_rd_valid = 0;
+  wire            s_rd_ready;
+  reg  [     8:0] s_rd_addr = '0;
+  wire            m_rd_valid;
+  wire [   511:0] m_rd_data;
+  reg             s_rel_valid = 0;
+  reg  [    10:0] s_rel_len = '0;
+  wire [5*32-1:0] counters;
+
+  isl_record_builder #(
+      .PORT    (PORT),
+      .MAX_IDLE(MAX_IDLE)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .core_time      (core_time),
+      .cfg_apply      (cfg_apply),
+      .cfg_key        (cfg_key),
+      .cfg_snap_len   (cfg_snap_len),
+      .cfg_filter_en  (cfg_filter_en),
+      .cfg_filter_mask(cfg_filter_mask),
+      .s_rx_valid     (s_rx_valid),
+      .s_rx_ready     (s_rx_ready),
+      .s_rx_entry     (s_rx_entry),
+      .s_rx_src_reset (s_rx_src_reset),
+      .m_desc_valid   (m_desc_valid),
+      .m_desc_ready   (m_desc_ready),
+      .m_desc_time    (m_desc_time),
+      .m_desc_addr    (m_desc_addr),
+      .m_desc_len     (m_desc_len),
+      .wm_busy        (wm_busy),
+      .wm_time        (wm_time),
+      .s_rd_valid     (s_rd_valid),
+      .s_rd_ready     (s_rd_ready),
+      .s_rd_addr      (s_rd_addr),
+      .m_rd_valid     (m_rd_valid),
+      .m_rd_data      (m_rd_data),
+      .s_rel_valid    (s_rel_valid),
+      .s_rel_len      (s_rel_len),
+      .counters       (counters)
+  );
+
+  always @(posedge clk) core_time <= core_time + 80'h2_8F5C;
+
+  // -------------------------------------------------------------------------
+  // Results
+  // -------------------------------------------------------------------------
+  int errors = 0;
+  int checked_records = 0;
+  int checked_words = 0;
+  int checked_markers = 0;
+  int wm_checks = 0;
+  int line_records = 0;
+  int trunc_records = 0;
+  int filtered_seen = 0;
+  int resets_done = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors < 30) $display("ERROR %0t: %s", $time, message);
+  endtask
+
+  // =========================================================================
+  // Reference model
+  // =========================================================================
+  // The model follows the record rules cycle by cycle at the unit's ports:
+  // an entry accepted in cycle c is handled in cycle c+1, a release or an
+  // apply in cycle c is seen from cycle c+1, and a closed record joins the
+  // descriptor queue at the end of the cycle after it closed.
+  record_t         exp_q           [$];
+  bit              md_in_valid;
+  logic    [105:0] md_in_entry;
+  bit              md_in_stale;
+  bit              md_in_src_reset;
+  bit md_open, md_keep;
+  int md_start, md_head, md_tail;
+  logic [79:0] md_rec_time;
+  logic [10:0] md_rec_ctrl;
+  logic [31:0] md_rec_seq, md_seq_count;
+  int md_snap_left, md_caplen, md_wirelen;
+  logic [63:0] md_data [$];
+  int          md_idle;
+  int md_snap, md_filt_en;
+  logic [ 7:0] md_filt_mask;
+  bit          md_cfg_pending;
+  logic [63:0] md_cfg_key;
+  int md_new_snap, md_new_filt_en;
+  logic [7:0] md_new_filt_mask;
+  bit         md_mk_pending;
+  logic [31:0] md_mk_records, md_mk_octets, md_mk_first_seq;
+  logic    [63:0] md_mk_first_ns;
+  logic    [79:0] md_mk_last_time;
+  int             md_mk_settle;
+  bit             md_p2_valid;
+  record_t        md_p2_rec;
+  int             md_dq_count;
+  int md_cnt_records, md_cnt_drops, md_cnt_drop_oct, md_cnt_filtered, md_cnt_trunc;
+
+  function automatic int snap_clamp(int snap);
+    return (snap > 16344) ? 16344 : snap;
+  endfunction
+
+  function automatic int need_words(int snap);
+    return 4 + (snap_clamp(snap) + 7) / 8;
+  endfunction
+
+  function automatic int room_words();
+    int used = (md_head - md_tail) & 8191;
+    int room = BUF_WORDS - used - (md_tail & 7);
+    return (room < 0) ? 0 : room;
+  endfunction
+
+  int total_drops = 0;
+  int drops_at_start = 0;
+  int drops_at_end = 0;
+  int drops_of_lines = 0;
+  int saturated_spans = 0;
+  int total_filtered = 0;
+
+  task automatic model_reset();
+    md_in_valid      = 0;
+    md_in_src_reset  = 0;
+    md_in_stale      = 0;
+    md_open          = 0;
+    md_keep          = 0;
+    md_start         = 0;
+    md_head          = 0;
+    md_tail          = 0;
+    md_seq_count     = 0;
+    md_idle          = 0;
+    md_cfg_pending   = 1;
+    md_cfg_key       = 0;
+    md_new_snap      = cfg_snap_len;
+    md_snap          = cfg_snap_len;
+    md_filt_en       = cfg_filter_en;
+    md_filt_mask     = cfg_filter_mask;
+    md_new_filt_en   = cfg_filter_en;
+    md_new_filt_mask = cfg_filter_mask;
+    md_mk_pending    = 0;
+    md_mk_settle     = 0;
+    md_p2_valid      = 0;
+    md_dq_count      = 0;
+    md_cnt_records   = 0;
+    md_cnt_drops     = 0;
+    md_cnt_drop_oct  = 0;
+    md_cnt_filtered  = 0;
+    md_cnt_trunc     = 0;
+    exp_q.delete();
+  endtask
+
+  task automatic model_drop(input logic [79:0] drop_time, input int octets, input logic [31:0] seq);
+    md_cnt_drops++;
+    total_drops++;
+    md_cnt_drop_oct += octets;
+    if (!md_mk_pending) begin
+      md_mk_records   = 1;
+      md_mk_octets    = octets;
+      md_mk_first_seq = seq;
+      md_mk_first_ns  = drop_time[79:16];
+    end else begin
+      md_mk_records += 1;
+      md_mk_octets += octets;
+    end
+    md_mk_pending   = 1;
+    md_mk_last_time = drop_time;
+    md_mk_settle    = 2;
+  endtask
+
+  function automatic record_t header_record(input logic [79:0] rec_time, input int addr,
+                                            input int words);
+    record_t rec = new();
+    rec.time_key = rec_time;
+    rec.addr     = addr & 4095;
+    rec.len      = words;
+    for (int i = 0; i < 4; i++) rec.words.push_back('0);
+    rec.words[1] = rec_time[79:16];
+    return rec;
+  endfunction
+
+  // Handles the entry of the previous cycle, as the unit does in this one
+  task automatic model_cycle(output bit p2_next, output record_t p2_rec);
+    bit is_start, is_data, is_line;
+    logic [ 1:0] kind_type;
+    logic [63:0] payload;
+    logic [39:0] ctrl;
+    int          room;
+    bit          desc_full;
+    bit          close;
+    bit          trunc;
+    logic [ 1:0] chk;
+    bit code_err, giant, runt;
+    int settle_now;
+    bit dropped_end;
+
+    p2_next     = 0;
+    dropped_end = 0;
+    p2_rec      = null;
+    settle_now  = md_mk_settle;
+    if (md_mk_settle > 0) md_mk_settle--;
+    kind_type = md_in_entry[105:104];
+    payload   = md_in_entry[103:40];
+    ctrl      = md_in_entry[39:0];
+    is_start  = md_in_valid && kind_type == `ISL_RXT_START;
+    is_data   = md_in_valid && kind_type == `ISL_RXT_DATA;
+    is_line   = md_in_valid && kind_type == `ISL_RXT_LINE;
+    room      = room_words();
+    desc_full = (md_dq_count + md_p2_valid) >= 4;
+    close     = 0;
+    trunc     = 0;
+    chk       = ctrl[6:5];
+    code_err  = ctrl[7];
+    giant     = ctrl[8];
+    runt      = ctrl[9];
+
+    if (is_start) begin
+      bit adopt;
+      adopt = md_cfg_pending && !md_in_stale && payload >= md_cfg_key;
+      if (adopt) begin
+        md_snap        = md_new_snap;
+        md_filt_en     = md_new_filt_en;
+        md_filt_mask   = md_new_filt_mask;
+        md_cfg_pending = 0;
+      end
+      md_rec_seq   = md_seq_count;
+      md_seq_count = md_seq_count + 1;
+      md_rec_time  = {payload, ctrl[15:0]};
+      md_rec_ctrl  = ctrl[26:16];
+      md_snap_left = snap_clamp(md_snap);
+      md_caplen    = 0;
+      md_wirelen   = 0;
+      md_idle      = 0;
+      md_data.delete();
+      md_open = 1;
+      md_keep = !md_mk_pending && room >= need_words(md_snap) + 4;
+      if (md_keep) begin
+        md_start = md_head;
+        md_head  = (md_head + 4) & 8191;
+      end else begin
+        model_drop(md_rec_time, 0, md_rec_seq);
+        drops_at_start++;
+      end
+    end else if (is_data && md_open) begin
+      int nbytes = ctrl[3:0];
+      int take;
+      md_idle = 0;
+      md_wirelen += nbytes;
+      take = md_keep ? ((md_snap_left < nbytes) ? md_snap_left : nbytes) : 0;
+      if (take > 0) begin
+        logic [63:0] word = '0;
+        for (int i = 0; i < take; i++) word[i*8+:8] = payload[i*8+:8];
+        md_data.push_back(word);
+        md_caplen += take;
+        md_snap_left -= take;
+        md_head = (md_head + 1) & 8191;
+      end
+      if (ctrl[4]) close = 1;
+    end else if (!md_in_valid && md_open) begin
+      if (md_in_src_reset || md_idle >= MAX_IDLE) begin
+        close    = 1;
+        trunc    = 1;
+        chk      = `ISL_CHK_NONE;
+        code_err = 0;
+        giant    = 0;
+        runt     = 0;
+      end
+      md_idle++;
+    end
+
+    if (close) begin
+      logic [7:0] classes;
+      classes = {
+        md_rec_ctrl[2:0] == `ISL_KIND_BAD_SMD,
+        trunc,
+        md_rec_ctrl[8],
+        md_rec_ctrl[7],
+        runt,
+        giant,
+        code_err,
+        chk == `ISL_CHK_BAD
+      };
+      md_open = 0;
+      if (trunc) md_cnt_trunc++;
+      if (!md_keep) begin
+        dropped_end = 1;
+        md_mk_octets += md_wirelen;
+        md_cnt_drop_oct += md_wirelen;
+      end else if (md_filt_en && (classes & md_filt_mask) == 0) begin
+        md_cnt_filtered++;
+        total_filtered++;
+        md_head = md_start;
+      end else if (desc_full) begin
+        md_head = md_start;
+        model_drop(md_rec_time, md_wirelen, md_rec_seq);
+        drops_at_end++;
+      end else begin
+        record_t rec;
+        int words = 4 + md_data.size();
+        rec = header_record(md_rec_time, md_start, words);
+        rec.words[0] = {
+          md_rec_time[15:0],
+          2'd0,
+          14'(md_caplen),
+          4'd0,
+          md_rec_ctrl[9],
+          1'b0,
+          4'd0,
+          2'(PORT),
+          `ISL_REC_FRAME,
+          16'(words * 8)
+        };
+        rec.words[2] = {
+          md_rec_seq,
+          3'd0,
+          trunc,
+          md_rec_ctrl[8],
+          md_rec_ctrl[7],
+          runt,
+          giant,
+          code_err,
+          md_rec_ctrl[6:5],
+          md_rec_ctrl[4:3],
+          md_rec_ctrl[2:0],
+          chk,
+          14'(md_wirelen)
+        };
+        foreach (md_data[i]) rec.words.push_back(md_data[i]);
+        p2_next = 1;
+        p2_rec  = rec;
+      end
+    end
+
+    if (is_line) begin
+      logic [79:0] line_time = {payload, ctrl[15:0]};
+      if (!md_mk_pending && !desc_full && room >= 8) begin
+        record_t rec = header_record(line_time, md_head, 4);
+        rec.words[0] = {line_time[15:0], 26'd0, 2'(PORT), `ISL_REC_LINE, 16'd32};
+        rec.words[2] = {32'd0, 2'd0, ctrl[39:18], 6'd0, ctrl[17:16]};
+        md_head = (md_head + 4) & 8191;
+        p2_next = 1;
+        p2_rec = rec;
+      end else begin
+        model_drop(line_time, 0, md_seq_count);
+        drops_of_lines++;
+      end
+    end
+
+    if (((!md_in_valid && !md_open) || dropped_end) && md_mk_pending && settle_now == 0 &&
+            !desc_full && room >= need_words(
+            md_snap
+        ) + 8) begin
+      record_t rec = header_record(md_mk_last_time, md_head, 4);
+      logic [63:0] span = md_mk_last_time[79:16] - md_mk_first_ns;
+      rec.words[0] = {
+        md_mk_last_time[15:0], 16'd0, `ISL_DROP_RECBUF, 6'd0, 2'(PORT), `ISL_REC_DROP, 16'd32
+      };
+      rec.words[2] = {md_mk_octets, md_mk_records};
+      rec.words[3] = {(span > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : span[31:0], md_mk_first_seq};
+      md_head = (md_head + 4) & 8191;
+      md_mk_pending = 0;
+      p2_next = 1;
+      p2_rec = rec;
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Model clocking
+  // -------------------------------------------------------------------------
+  logic    [79:0] wm_max;
+  bit             wm_max_valid;
+  logic    [79:0] last_desc_time;
+  bit             last_desc_valid;
+  record_t        packer_q        [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      wm_max_valid    = 0;
+      last_desc_valid = 0;
+    end else begin
+      bit      p2_next;
+      record_t p2_rec;
+
+      model_cycle(p2_next, p2_rec);
+
+      if (md_p2_valid) begin
+        exp_q.push_back(md_p2_rec);
+        md_dq_count++;
+      end
+      md_p2_valid = p2_next;
+      md_p2_rec   = p2_rec;
+
+      // Watermark bound against every later descriptor
+      if (wm_busy) begin
+        if (!wm_max_valid || wm_time > wm_max) wm_max = wm_time;
+        wm_max_valid = 1;
+      end
+
+      if (m_desc_valid && m_desc_ready) begin
+        record_t rec;
+        md_dq_count--;
+        md_cnt_records++;
+        if (wm_max_valid && m_desc_time < wm_max) begin
+          wm_checks++;
+          fail($sformatf("descriptor time %h below an earlier watermark %h", m_desc_time, wm_max));
+        end else if (wm_max_valid) begin
+          wm_checks++;
+        end
+        if (last_desc_valid && m_desc_time < last_desc_time) fail("descriptor times decrease");
+        last_desc_time  = m_desc_time;
+        last_desc_valid = 1;
+        if (exp_q.size() == 0) begin
+          fail("descriptor with no expected record");
+        end else begin
+          rec = exp_q.pop_front();
+          if (m_desc_time !== rec.time_key || m_desc_addr !== rec.addr[11:0] ||
+                        m_desc_len !== rec.len[10:0])
+            fail($sformatf(
+                 "descriptor %h/%0d/%0d expected %h/%0d/%0d",
+                 m_desc_time,
+                 m_desc_addr,
+                 m_desc_len,
+                 rec.time_key,
+                 rec.addr,
+                 rec.len
+                 ));
+          packer_q.push_back(rec);
+        end
+      end
+
+      if (s_rel_valid) md_tail = (md_tail + s_rel_len) & 8191;
+      if (cfg_apply) begin
+        md_cfg_pending   = 1;
+        md_cfg_key       = cfg_key;
+        md_new_snap      = cfg_snap_len;
+        md_new_filt_en   = cfg_filter_en;
+        md_new_filt_mask = cfg_filter_mask;
+      end
+      md_in_valid     = s_rx_valid && s_rx_ready;
+      md_in_entry     = s_rx_entry;
+      md_in_stale     = cfg_apply;
+      md_in_src_reset = s_rx_src_reset;
+    end
+  end
+
+  // =========================================================================
+  // Packer: reads each record, compares it and releases it in order
+  // =========================================================================
+  int slow_reader = 0;
+  int desc_block = 0;
+  int rd_lines_q[$];
+  int rd_issue_q[$];
+  logic [63:0] rd_words[$];
+  bit packer_busy = 0;
+  record_t packer_rec;
+  int packer_lines_left;
+  int release_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_rd_valid  <= 0;
+      s_rel_valid <= 0;
+      packer_q.delete();
+      rd_lines_q.delete();
+      rd_issue_q.delete();
+      rd_words.delete();
+      packer_busy = 0;
+    end else begin
+      s_rel_valid <= 0;
+
+      // Returned lines
+      if (m_rd_valid) begin
+        if (rd_issue_q.size() == 0) fail("read data with no request");
+        else void'(rd_issue_q.pop_front());
+        for (int w = 0; w < 8; w++) rd_words.push_back(m_rd_data[w*64+:64]);
+        packer_lines_left--;
+      end
+
+      // Request accepted
+      if (s_rd_valid && s_rd_ready) begin
+        rd_issue_q.push_back(s_rd_addr);
+        void'(rd_lines_q.pop_front());
+      end
+
+      // Next record
+      if (!packer_busy && packer_q.size() > 0) begin
+        int first_line;
+        int lines;
+        packer_rec        = packer_q.pop_front();
+        packer_busy       = 1;
+        first_line        = packer_rec.addr / 8;
+        lines             = ((packer_rec.addr % 8) + packer_rec.len + 7) / 8;
+        packer_lines_left = lines;
+        rd_words.delete();
+        for (int l = 0; l < lines; l++) rd_lines_q.push_back((first_line + l) % 512);
+        release_wait = slow_reader ? $urandom_range(20, 200) : $urandom_range(0, 3);
+      end
+
+      // Record complete: compare and release
+      if (packer_busy && packer_lines_left == 0) begin
+        if (release_wait > 0) begin
+          release_wait--;
+        end else begin
+          int offset;
+          offset = packer_rec.addr % 8;
+          for (int i = 0; i < packer_rec.len; i++) begin
+            checked_words++;
+            if (rd_words[offset+i] !== packer_rec.words[i]) begin
+              fail($sformatf(
+                   "record at %0d word %0d is %h expected %h",
+                   packer_rec.addr,
+                   i,
+                   rd_words[offset+i],
+                   packer_rec.words[i]
+                   ));
+            end
+          end
+          checked_records++;
+          if (packer_rec.words[0][19:16] == `ISL_REC_DROP) checked_markers++;
+          if (packer_rec.words[0][19:16] == `ISL_REC_DROP && packer_rec.words[3][63:32] == '1)
+            saturated_spans++;
+          if (packer_rec.words[0][19:16] == `ISL_REC_LINE) line_records++;
+          if (packer_rec.words[0][19:16] == `ISL_REC_FRAME && packer_rec.words[2][28])
+            trunc_records++;
+          s_rel_valid <= 1;
+          s_rel_len   <= packer_rec.len[10:0];
+          packer_busy = 0;
+        end
+      end
+
+      // Requests, held until taken, with gaps when the reader is slow
+      if (s_rd_valid && !s_rd_ready) begin
+        s_rd_valid <= 1;
+      end else if (rd_lines_q.size() > 0 && (!slow_reader || $urandom_range(0, 7) == 0)) begin
+        s_rd_valid <= 1;
+        s_rd_addr  <= rd_lines_q[0][8:0];
+      end else begin
+        s_rd_valid <= 0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    m_desc_ready <= (desc_block == 0) ?
+        1'b1 : (desc_block == 1) ? ($urandom_range(0, 15) == 0) : 1'b0;
+  end
+
+  // =========================================================================
+  // Stimulus
+  // =========================================================================
+  logic [63:0] now_ns = 64'd1000;
+  int          mpackets_sent = 0;
+  int          lines_sent = 0;
+
+  task automatic send(input logic [105:0] entry);
+    s_rx_valid = 1;
+    s_rx_entry = entry;
+    @(posedge clk) #0.1;
+    s_rx_valid = 0;
+    s_rx_entry = {$urandom(), $urandom(), $urandom(), $urandom()};
+  endtask
+
+  task automatic idle(input int cycles);
+    s_rx_valid = 0;
+    repeat (cycles) @(posedge clk) #0.1;
+  endtask
+
+  function automatic logic [105:0] start_entry(input logic [63:0] ns, input logic [15:0] frac,
+                                               input logic [2:0] kind, input logic [1:0] frame,
+                                               input logic [1:0] frag, input bit frag_break,
+                                               input bit bad_pre, input bit unlocked);
+    logic [39:0] ctrl = {$urandom(), $urandom()};
+    ctrl[15:0]  = frac;
+    ctrl[18:16] = kind;
+    ctrl[20:19] = frame;
+    ctrl[22:21] = frag;
+    ctrl[23]    = frag_break;
+    ctrl[24]    = bad_pre;
+    ctrl[25]    = unlocked;
+    ctrl[26]    = $urandom_range(0, 1);
+    return {`ISL_RXT_START, ns, ctrl};
+  endfunction
+
+  task automatic send_mpacket(input int length, input int gap_max, input int cut);
+    logic [2:0] kind = $urandom_range(0, 5);
+    int         entries = (length == 0) ? 1 : (length + 7) / 8;
+    bit         empty_last = (length > 0 && length % 8 == 0 && $urandom_range(0, 7) == 0);
+    int         total_entries;
+    now_ns = now_ns + $urandom_range(1, 40);
+    send(start_entry(
+         now_ns,
+         $urandom(),
+         kind,
+         $urandom(),
+         $urandom(),
+         $urandom_range(
+             0, 9
+         ) == 0,
+         $urandom_range(
+             0, 9
+         ) == 0,
+         $urandom_range(
+             0, 9) == 0
+         ));
+    mpackets_sent++;
+    total_entries = entries + (empty_last ? 1 : 0);
+    for (int e = 0; e < total_entries; e++) begin
+      logic [39:0] ctrl;
+      int          nbytes;
+      bit          last;
+      ctrl = {$urandom(), $urandom()};
+      last = (e == total_entries - 1);
+      if (cut >= 0 && e == cut) return;
+      nbytes = (e >= entries) ? 0 : (e == entries - 1) ? length - 8 * e : 8;
+      ctrl[3:0] = nbytes;
+      ctrl[4] = last;
+      ctrl[6:5] = $urandom_range(0, 3);
+      ctrl[7] = $urandom_range(0, 7) == 0;
+      ctrl[8] = $urandom_range(0, 15) == 0;
+      ctrl[9] = $urandom_range(0, 15) == 0;
+      ctrl[23:10] = length;
+      send({`ISL_RXT_DATA, {$urandom(), $urandom()}, ctrl});
+      if (gap_max > 0 && $urandom_range(0, 3) == 0) idle($urandom_range(1, gap_max));
+    end
+    now_ns = now_ns + length / 3;
+  endtask
+
+  task automatic send_line();
+    logic [39:0] ctrl = {$urandom(), $urandom()};
+    now_ns = now_ns + $urandom_range(1, 20);
+    send({`ISL_RXT_LINE, now_ns, ctrl});
+    lines_sent++;
+  endtask
+
+  function automatic int random_length();
+    int pick = $urandom_range(0, 99);
+    if (pick < 5) return $urandom_range(0, 8);
+    if (pick < 60) return $urandom_range(60, 130);
+    if (pick < 90) return $urandom_range(130, 600);
+    return $urandom_range(600, 2500);
+  endfunction
+
+  task automatic traffic(input int count, input int gap_max);
+    for (int n = 0; n < count; n++) begin
+      if ($urandom_range(0, 19) == 0) send_line();
+      send_mpacket(random_length(), gap_max, -1);
+      if (gap_max > 0) idle($urandom_range(0, gap_max));
+    end
+  endtask
+
+  task automatic apply_config(input int snap, input bit filter_en, input logic [7:0] mask,
+                              input int key_ahead);
+    @(posedge clk) #0.1;
+    cfg_snap_len    = snap;
+    cfg_filter_en   = filter_en;
+    cfg_filter_mask = mask;
+    cfg_key         = now_ns + key_ahead;
+    cfg_apply       = 1;
+    @(posedge clk) #0.1;
+    cfg_apply = 0;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Counters against the model
+  // -------------------------------------------------------------------------
+  task automatic check_counters();
+    if (counters[0+:32] !== 32'(md_cnt_records))
+      fail($sformatf("records counter %0d expected %0d", counters[0+:32], md_cnt_records));
+    if (counters[32+:32] !== 32'(md_cnt_drops))
+      fail($sformatf("drops counter %0d expected %0d", counters[32+:32], md_cnt_drops));
+    if (counters[64+:32] !== 32'(md_cnt_drop_oct))
+      fail($sformatf("drop octets counter %0d expected %0d", counters[64+:32], md_cnt_drop_oct));
+    if (counters[96+:32] !== 32'(md_cnt_filtered))
+      fail($sformatf("filtered counter %0d expected %0d", counters[96+:32], md_cnt_filtered));
+    if (counters[128+:32] !== 32'(md_cnt_trunc))
+      fail($sformatf("truncated counter %0d expected %0d", counters[128+:32], md_cnt_trunc));
+  endtask
+
+  task automatic drain();
+    idle(MAX_IDLE + 100);
+    slow_reader = 0;
+    desc_block  = 0;
+    idle(3000);
+    if (exp_q.size() != 0 || packer_q.size() != 0 || packer_busy || md_mk_pending)
+      fail($sformatf(
+           "not drained: %0d expected, %0d at packer, marker %0d",
+           exp_q.size(),
+           packer_q.size(),
+           md_mk_pending
+           ));
+    check_counters();
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Sequence
+  // -------------------------------------------------------------------------
+  int drops_total = 0;
+
+  initial begin
+    repeat (5) @(posedge clk) #0.1;
+    rst_n = 1;
+
+    // Ordinary traffic with gaps
+    traffic(1500, 3);
+    drain();
+
+    // Snap lengths applied at a key
+    apply_config(64, 0, 0, 500);
+    traffic(100, 2);
+    apply_config(0, 0, 0, 0);
+    traffic(50, 2);
+    apply_config(9, 0, 0, 100);
+    traffic(50, 2);
+    apply_config(20000, 0, 0, 100);
+    traffic(40, 2);
+    apply_config(128, 0, 0, 0);
+    drain();
+
+    // Back-to-back 65-octet frames at snap 128
+    begin
+      int drops_before;
+      int records_before;
+      realtime start_time;
+      drops_before = md_cnt_drops;
+      records_before = md_cnt_records;
+      start_time = $realtime;
+      for (int n = 0; n < 400; n++) send_mpacket(65, 0, -1);
+      $display(
+          "MEASURE back-to-back 65-octet frames, snap 128: 400 mPackets in %0d cycles, one entry per cycle",
+          $rtoi(($realtime - start_time) / 2.56));
+      drain();
+      if (md_cnt_drops != drops_before) fail("drops with back-to-back 65-octet frames");
+      $display("MEASURE back-to-back 65-octet frames, snap 128: %0d records, %0d drops",
+               md_cnt_records - records_before, md_cnt_drops - drops_before);
+    end
+
+    // Slow reader: buffer full, drops and markers, one span over 2^32 ns
+    slow_reader = 1;
+    traffic(500, 0);
+    slow_reader = 0;
+    drain();
+
+    // Drops on both sides of a time jump over 2^32 ns, the marker held back
+    // by a stopped descriptor queue
+    desc_block = 2;
+    for (int n = 0; n < 50 && !md_mk_pending; n++) send_mpacket(random_length(), 1, -1);
+    now_ns = now_ns + 64'd5_000_000_000;
+    traffic(5, 1);
+    desc_block = 0;
+    drain();
+
+    // Descriptor backpressure
+    desc_block = 1;
+    traffic(200, 1);
+    desc_block = 0;
+    drain();
+
+    // Filter on error classes
+    for (int round = 0; round < 4; round++) begin
+      apply_config(128, 1, 8'($urandom()), 0);
+      traffic(100, 2);
+    end
+    apply_config(128, 0, 0, 0);
+    drain();
+
+    // Truncation by source reset and by timeout
+    for (int n = 0; n < 20; n++) begin
+      send_mpacket(200, 1, $urandom_range(0, 20));
+      s_rx_src_reset = 1;
+      idle($urandom_range(1, 8));
+      s_rx_src_reset = 0;
+      idle($urandom_range(0, 2));
+      traffic(3, 1);
+    end
+    for (int n = 0; n < 3; n++) begin
+      send_mpacket(300, 1, $urandom_range(0, 30));
+      idle(MAX_IDLE + $urandom_range(5, 50));
+      traffic(5, 1);
+    end
+    drain();
+
+    // Core reset in mid-traffic, with a START in the first cycle after it
+    for (int n = 0; n < 4; n++) begin
+      fork
+        traffic(1000, 1);
+      join_none
+      repeat ($urandom_range(200, 2000)) @(posedge clk) #0.1;
+      rst_n = 0;
+      disable fork;
+      s_rx_valid     = 0;
+      s_rx_src_reset = 0;
+      repeat ($urandom_range(2, 6)) @(posedge clk) #0.1;
+      rst_n = 1;
+      resets_done++;
+      send_mpacket(100, 0, -1);
+      traffic(30, 1);
+      drain();
+    end
+
+    // Mixed load with everything at once
+    slow_reader = 1;
+    apply_config(256, 1, 8'hFF, 0);
+    traffic(300, 0);
+    slow_reader = 0;
+    apply_config(128, 0, 0, 0);
+    drain();
+
+    $display(
+        "RESULT record_builder: %0d records checked (%0d words), %0d markers, %0d lines, %0d truncated",
+        checked_records, checked_words, checked_markers, line_records, trunc_records);
+    $display(
+        "RESULT record_builder: %0d mPackets sent, drops %0d, filtered %0d, watermark checks %0d, resets %0d",
+        mpackets_sent, total_drops, total_filtered, wm_checks, resets_done);
+    $display(
+        "RESULT record_builder: drops at START %0d, at the end %0d, line events %0d, saturated spans %0d",
+        drops_at_start, drops_at_end, drops_of_lines, saturated_spans);
+    if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
+    if (checked_records < MIN_RECORDS || checked_words < MIN_WORDS || checked_markers < 5 ||
+            line_records == 0 || trunc_records == 0 || total_drops < MIN_DROPS ||
+            total_filtered == 0 || resets_done < 4 || drops_at_end == 0 || drops_of_lines == 0 ||
+            saturated_spans == 0)
+      $fatal(1, "TEST FAILED: too few checks");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk) #0.1;
+    $fatal(1, "TEST FAILED: watchdog expired");
+  end
+
+endmodule
