@@ -1,0 +1,73 @@
+3 Clocks and Resets
+===================
+
+3.1 Clock domains
+-----------------
+
+The block has five clock domains, one core domain and one receive domain per
+port. The following table lists them.
+
+==============  ===========  =================================================
+Clock           Frequency    Logic
+==============  ===========  =================================================
+``core_clk``    390.625 MHz  time base, capture path, DMA, registers
+``rx_clk[p]``   390.625 MHz  receiver of port p and its port time counter,
+                within       write side of its receive FIFO
+                +/-100 ppm
+                of core
+==============  ===========  =================================================
+
+The receive clocks are not related to ``core_clk`` or to each other. Every
+crossing between domains is made by a synchronizer, the receive FIFO, or the
+configuration and servo handshakes, so no other phase relation is assumed.
+``pps_in`` and ``trig_in`` are asynchronous to every clock.
+
+3.2 Resets
+----------
+
+Each domain has its own active-low reset input. The reset is asserted
+asynchronously and released within the domain three clock edges after the
+input rises, and all logic of the domain resets synchronously while it is
+asserted. The domains can be reset together or alone, in any order, and a
+receive clock must run while its reset is released. The following table gives the effect
+of each reset alone.
+
+=================  ======================================================================
+Reset              Effect
+=================  ======================================================================
+``core_rst_n``     Every core unit, the registers and both AXI interfaces return to
+                   their reset state. The monotonic time restarts from 0, with epoch 0
+                   and offset 0, and any pending step, scheduled action or register
+                   access is dropped. The receivers discard what they receive until
+                   the core reset has ended, and resume at the next ``/S/``. The port
+                   time counters keep running, and the servo acquires them again
+                   (section 4.7).
+``rx_rst_n[p]``    The receiver and the port time counter of port p stop and return
+                   to reset. An mPacket whose start had crossed to the core is closed
+                   there as truncated, so it still appears exactly once. The servo of
+                   the port restarts, and the port's records carry the time-unlocked
+                   flag until it locks again. The other ports are not affected.
+=================  ======================================================================
+
+No interface accepts a transfer while the logic behind it is in reset. An
+access or an mPacket presented in the first cycle after a reset ends is served.
+
+3.3 Receive FIFO
+----------------
+
+Each port's receive FIFO carries its receive entries from the receive domain to
+the core. Its write side accepts entries only while both domains are out of
+reset and its flush after a reset of either side has completed. Entries in the
+FIFO when either side is reset are discarded, and the pointers of both sides
+restart together, so no entry is read twice. The receiver discards its input
+while the write side is closed and resumes at the next ``/S/``.
+
+3.4 Time counters and the unlocked flag
+---------------------------------------
+
+Each port time counter runs in its receive domain and is kept equal to the core
+monotonic time by the servo (section 4.7). The receiver stamps every mPacket
+with the port time, and sets the time-unlocked flag on every mPacket that
+starts while the port's servo is not locked. The flag is carried into the
+record header. The lock state of every port is readable in the STATUS register
+(section 10.5) and SRV_STATUS (section 11.6).
