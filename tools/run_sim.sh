@@ -16,7 +16,7 @@ mkdir -p "$build"
 log="$build/sim_seed$seed.log"
 # Files in the list are relative to the repository root.
 ( cd "$root" && poppy sim -f "$flist" "${cfiles[@]}" --top "$top" --seed "$seed" \
-    --timescale 1ns/1ps +incdir+rtl/include --cache "$build/cache" "${extra[@]}" ) >"$log" 2>&1
+    --timescale 1ns/1ps +incdir+rtl/include "${extra[@]}" ) >"$log" 2>&1
 rc=$?
 if [ $rc -ne 0 ] || ! grep -q "TEST PASSED" "$log"; then
     tail -n 40 "$log"
