@@ -5,7 +5,7 @@
 SIM_RUN    := tools/run_sim.sh
 
 ELAB_CHECK  = mkdir -p $(BUILD)/elab && gatesyn lint --top $(TOP) --rules chip --no-latches \
-              --blackbox isl_clock_gate -f $(RTL_F) -f $(MODELS_F) +incdir+rtl/include \
+              $(addprefix --ours ,$(shell grep -v '^+' $(MODELS_F))) -f $(RTL_F) +incdir+rtl/include \
               > $(BUILD)/elab/elab.log 2>&1; rc=$$?; tail -n 30 $(BUILD)/elab/elab.log; exit $$rc
 
 SYNTH_RUN   = tools/synth.sh $(BUILD)/synth $(TOP) $(RTL_F) syn/$(TOP).sdc
