@@ -97,6 +97,24 @@ module isl_record_builder #(
   // The key compare is split in halves here and joined in the next stage.
   // A START compared in the cycle of an apply is marked so that it does not
   // adopt against the old key.
+  // A first-octet time far ahead of core time comes from a port time that has
+  // not been acquired since a core reset. It is replaced by core time and the
+  // record is marked time-unlocked, so it cannot stall the record lane.
+  reg [`ISL_NS_W-1:0] future_bound_reg;
+  reg                 future_hi_gt_reg;
+  reg                 future_hi_eq_reg;
+  reg                 future_lo_gt_reg;
+  wire                in_future;
+
+  always @(posedge clk) begin
+    future_bound_reg <= core_time[TW-1:FRAC_W] + `ISL_BLD_FUTURE_NS;
+    future_hi_gt_reg <= entry_ns[63:32] > future_bound_reg[63:32];
+    future_hi_eq_reg <= entry_ns[63:32] == future_bound_reg[63:32];
+    future_lo_gt_reg <= entry_ns[31:0] > future_bound_reg[31:0];
+  end
+
+  assign in_future = future_hi_gt_reg || (future_hi_eq_reg && future_lo_gt_reg);
+
   always @(posedge clk) begin
     in_entry_reg        <= s_rx_entry;
     cmp_hi_gt_reg       <= entry_ns[63:32] > cfg_key_reg[63:32];
@@ -122,7 +140,7 @@ module isl_record_builder #(
   // -------------------------------------------------------------------------
   wire [       1:0] in_type;
   wire [      63:0] in_payload;
-  wire [      39:0] in_ctrl;
+  wire [      41:0] in_ctrl;
   wire              is_start;
   wire              is_data;
   wire              is_line;
@@ -140,7 +158,7 @@ module isl_record_builder #(
   assign data_nbytes = in_ctrl[`ISL_RXD_NBYTES];
   assign data_last   = in_ctrl[`ISL_RXD_LAST];
   assign in_frac     = in_ctrl[`ISL_RXS_FRAC];
-  assign in_time     = {in_payload, in_frac};
+  assign in_time     = in_future ? core_time : {in_payload, in_frac};
 
   // =========================================================================
   // Record state
@@ -398,7 +416,7 @@ module isl_record_builder #(
       seq_count_next = seq_count_reg + 1'b1;
       rec_seq_next   = seq_count_reg;
       rec_time_next  = in_time;
-      rec_ctrl_next  = in_ctrl[26:16];
+      rec_ctrl_next  = {in_ctrl[26], in_ctrl[25] | in_future, in_ctrl[24:16]};
       snap_left_next = snap_use;
       caplen_next    = {LEN_W{1'b0}};
       wirelen_next   = {LEN_W{1'b0}};
@@ -547,8 +565,7 @@ module isl_record_builder #(
         p2_header_next = {
           64'd0,
           32'd0,
-          2'd0,
-          in_ctrl[39:18],
+          in_ctrl[`ISL_RXL_OS_DATA],
           6'd0,
           in_ctrl[`ISL_RXL_KIND],
           in_payload,
@@ -794,6 +811,6 @@ module isl_record_builder #(
   );
 
   // Inputs kept for the port list of the top level
-  wire unused_inputs = &{1'b0, core_time, in_ctrl[39:24], in_ctrl[`ISL_RXS_PREEMPT], snap_round[2:0]};
+  wire unused_inputs = &{1'b0, in_ctrl[41:24], in_ctrl[`ISL_RXS_PREEMPT], snap_round[2:0]};
 
 endmodule

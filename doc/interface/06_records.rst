@@ -101,7 +101,7 @@ the number of mPackets not written between them.
 A LINE record is 32 octets long and has CAPLEN 0. It is written for every run of
 errors or ordered sets that the receiver reports between mPackets, and the
 capture filter never removes it. Bits 1:0 of word 2 hold the line-event kind (0
-error run, 1 local fault, 2 remote fault, 3 other ordered set), and bits 29:8
+error run, 1 local fault, 2 remote fault, 3 other ordered set), and bits 31:8
 hold the ordered-set data that the receiver reports for the run (section 5).
 Other bits of words 2 and 3 are 0.
 

@@ -77,12 +77,12 @@
 
 // -----------------------------------------------------------------------------
 // Receive entry, carried from isl_rx_port through the asynchronous FIFO
-//   [105:104] type, [103:40] payload, [39:0] control
+//   [107:106] type, [105:42] payload, [41:0] control
 // -----------------------------------------------------------------------------
-`define ISL_RXE_W            106
-`define ISL_RXE_TYPE         105:104
-`define ISL_RXE_PAYLOAD      103:40
-`define ISL_RXE_CTRL         39:0
+`define ISL_RXE_W            108
+`define ISL_RXE_TYPE         107:106
+`define ISL_RXE_PAYLOAD      105:42
+`define ISL_RXE_CTRL         41:0
 
 `define ISL_RXT_DATA         2'd0
 `define ISL_RXT_START        2'd1

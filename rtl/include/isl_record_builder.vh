@@ -22,7 +22,7 @@
 // Word 2 of a line-event record
 // -----------------------------------------------------------------------------
 `define ISL_HL_KIND           1:0
-`define ISL_HL_OS_DATA        29:8
+`define ISL_HL_OS_DATA        31:8
 
 // -----------------------------------------------------------------------------
 // Words 2 and 3 of a record-buffer drop marker
@@ -31,5 +31,8 @@
 `define ISL_HD_OCTETS         63:32
 `define ISL_HD_FIRST_SEQ      31:0
 `define ISL_HD_SPAN           63:32
+
+// Bound on how far a first-octet time may lead core time, ns
+`define ISL_BLD_FUTURE_NS   64'd1024
 
 `endif

@@ -32,6 +32,7 @@ module tb;
 
   reg             rst_n = 0;
   reg  [    79:0] core_time = '0;
+  logic [   63:0] now_ns = 64'd1000;
   reg             cfg_apply = 0;
   reg  [    63:0] cfg_key = '0;
   reg  [    13:0] cfg_snap_len = 14'd128;
@@ -39,7 +40,7 @@ module tb;
   reg  [     7:0] cfg_filter_mask = '0;
   reg             s_rx_valid = 0;
   wire            s_rx_ready;
-  reg  [   105:0] s_rx_entry = '0;
+  reg  [   107:0] s_rx_entry = '0;
   reg             s_rx_src_reset = 0;
   wire            m_desc_valid;
   reg             m_desc_ready = 1;
@@ -90,7 +91,11 @@ module tb;
       .counters       (counters)
   );
 
-  always @(posedge clk) core_time <= core_time + 80'h2_8F5C;
+  // Core time follows the stimulus time, so first-octet times never lead it
+  always @(posedge clk) begin
+    if (core_time[79:16] < now_ns) core_time <= {now_ns, 16'd0};
+    else core_time <= core_time + 80'h2_8F5C;
+  end
 
   // -------------------------------------------------------------------------
   // Results
@@ -119,7 +124,7 @@ module tb;
   // descriptor queue at the end of the cycle after it closed.
   record_t         exp_q           [$];
   bit              md_in_valid;
-  logic    [105:0] md_in_entry;
+  logic    [107:0] md_in_entry;
   bit              md_in_stale;
   bit              md_in_src_reset;
   bit md_open, md_keep;
@@ -232,7 +237,7 @@ module tb;
     bit is_start, is_data, is_line;
     logic [ 1:0] kind_type;
     logic [63:0] payload;
-    logic [39:0] ctrl;
+    logic [41:0] ctrl;
     int          room;
     bit          desc_full;
     bit          close;
@@ -247,9 +252,9 @@ module tb;
     p2_rec      = null;
     settle_now  = md_mk_settle;
     if (md_mk_settle > 0) md_mk_settle--;
-    kind_type = md_in_entry[105:104];
-    payload   = md_in_entry[103:40];
-    ctrl      = md_in_entry[39:0];
+    kind_type = md_in_entry[107:106];
+    payload   = md_in_entry[105:42];
+    ctrl      = md_in_entry[41:0];
     is_start  = md_in_valid && kind_type == `ISL_RXT_START;
     is_data   = md_in_valid && kind_type == `ISL_RXT_DATA;
     is_line   = md_in_valid && kind_type == `ISL_RXT_LINE;
@@ -384,7 +389,7 @@ module tb;
       if (!md_mk_pending && !desc_full && room >= 8) begin
         record_t rec = header_record(line_time, md_head, 4);
         rec.words[0] = {line_time[15:0], 26'd0, 2'(PORT), `ISL_REC_LINE, 16'd32};
-        rec.words[2] = {32'd0, 2'd0, ctrl[39:18], 6'd0, ctrl[17:16]};
+        rec.words[2] = {32'd0, ctrl[41:18], 6'd0, ctrl[17:16]};
         md_head = (md_head + 4) & 8191;
         p2_next = 1;
         p2_rec = rec;
@@ -597,11 +602,10 @@ module tb;
   // =========================================================================
   // Stimulus
   // =========================================================================
-  logic [63:0] now_ns = 64'd1000;
   int          mpackets_sent = 0;
   int          lines_sent = 0;
 
-  task automatic send(input logic [105:0] entry);
+  task automatic send(input logic [107:0] entry);
     s_rx_valid = 1;
     s_rx_entry = entry;
     @(posedge clk) #0.1;
@@ -614,11 +618,11 @@ module tb;
     repeat (cycles) @(posedge clk) #0.1;
   endtask
 
-  function automatic logic [105:0] start_entry(input logic [63:0] ns, input logic [15:0] frac,
+  function automatic logic [107:0] start_entry(input logic [63:0] ns, input logic [15:0] frac,
                                                input logic [2:0] kind, input logic [1:0] frame,
                                                input logic [1:0] frag, input bit frag_break,
                                                input bit bad_pre, input bit unlocked);
-    logic [39:0] ctrl = {$urandom(), $urandom()};
+    logic [41:0] ctrl = {$urandom(), $urandom()};
     ctrl[15:0]  = frac;
     ctrl[18:16] = kind;
     ctrl[20:19] = frame;
@@ -654,7 +658,7 @@ module tb;
     mpackets_sent++;
     total_entries = entries + (empty_last ? 1 : 0);
     for (int e = 0; e < total_entries; e++) begin
-      logic [39:0] ctrl;
+      logic [41:0] ctrl;
       int          nbytes;
       bit          last;
       ctrl = {$urandom(), $urandom()};
@@ -675,7 +679,7 @@ module tb;
   endtask
 
   task automatic send_line();
-    logic [39:0] ctrl = {$urandom(), $urandom()};
+    logic [41:0] ctrl = {$urandom(), $urandom()};
     now_ns = now_ns + $urandom_range(1, 20);
     send({`ISL_RXT_LINE, now_ns, ctrl});
     lines_sent++;
