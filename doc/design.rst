@@ -190,7 +190,9 @@ DMA advances ``stg_free_ptr`` as the line's W beat leaves.
 Every host buffer occupies consecutive staging lines from its first line. The
 packer presents the buffer's close (``m_buf_*``) no later than it commits the
 buffer's last line, and commits no line of the next buffer before the close has
-been taken. A close gives the line count, the octets used, the record count and
+been taken. A close gives the line count modulo 8,192 (a 1 MiB buffer has
+16,384 lines, and staging never holds more than 4,096, so the DMA counts the
+lines left to send modulo 8,192 exactly), the octets used, the record count and
 the first and last record times in linear ns.
 
 4.8 DMA status

@@ -267,6 +267,7 @@ module isl_tsn_analyzer (
             wire                       core_rx_ready;
             wire [`ISL_RXE_W-1:0]      core_rx_entry;
             wire                       core_rx_src_reset;
+            wire                       rx_overflow;
 
             isl_reset_sync u_rx_rst_sync (
                 .clk      (rx_clk[p]),
@@ -338,13 +339,22 @@ module isl_tsn_analyzer (
                 .s_valid     (rx_valid),
                 .s_data      (rx_entry),
                 .wr_open     (fifo_open),
-                .wr_overflow (fifo_overflow[p]),
+                .wr_overflow (rx_overflow),
                 .rd_clk      (core_clk),
                 .rd_rst_n    (core_rst_sync_n),
                 .m_valid     (core_rx_valid),
                 .m_ready     (core_rx_ready),
                 .m_data      (core_rx_entry),
                 .m_src_reset (core_rx_src_reset)
+            );
+
+            isl_pulse_sync u_overflow_sync (
+                .src_clk  (rx_clk[p]),
+                .src_rst_n(rx_rst_local_n),
+                .src_pulse(rx_overflow),
+                .dst_clk  (core_clk),
+                .dst_rst_n(core_rst_sync_n),
+                .dst_pulse(fifo_overflow[p])
             );
 
             // Record builder and record buffer
