@@ -1,0 +1,142 @@
+// =============================================================================
+// isl_rx_port_checker.sv : assertions for the port receiver
+// =============================================================================
+
+`include "isl_defs.vh"
+
+module isl_rx_port_checker (
+    input wire                  clk,
+    input wire                  rst_n,
+    input wire                  fifo_open,
+    input wire                  m_valid,
+    input wire [`ISL_RXE_W-1:0] m_entry,
+    input wire                  item_valid,
+    input wire [           1:0] item_type,
+    input wire                  hold_valid,
+    input wire [           1:0] hold_type,
+    input wire [           1:0] state,
+    input wire [`ISL_LEN_W-1:0] count,
+    input wire [`ISL_LEN_W-1:0] max_len,
+    input wire                  cfg_valid
+);
+
+  localparam [1:0] ITEM_HDR = 2'd0;
+  localparam [1:0] ITEM_DATA = 2'd1;
+  localparam [1:0] ITEM_END = 2'd2;
+  localparam [1:0] STATE_UNUSED = 2'd3;
+
+  wire [           1:0] entry_type = m_entry[`ISL_RXE_TYPE];
+  wire [           3:0] nbytes = m_entry[`ISL_RXD_NBYTES];
+  wire                  last = m_entry[`ISL_RXD_LAST];
+  wire [`ISL_LEN_W-1:0] length = m_entry[`ISL_RXD_LEN];
+
+  wire                  write_start = m_valid && (entry_type == `ISL_RXT_START);
+  wire                  write_data = m_valid && (entry_type == `ISL_RXT_DATA);
+  wire                  write_line = m_valid && (entry_type == `ISL_RXT_LINE);
+
+  // -------------------------------------------------------------------------
+  // Entry stream
+  // -------------------------------------------------------------------------
+  reg                   inside_reg;
+  always @(posedge clk) begin
+    if (!rst_n || !fifo_open) begin
+      inside_reg <= 1'b0;
+    end else if (write_start) begin
+      inside_reg <= 1'b1;
+    end else if (write_data && last) begin
+      inside_reg <= 1'b0;
+    end
+  end
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_valid, fifo_open, cfg_valid}))
+  else $error("control output or input unknown");
+
+  a_entry_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> !$isunknown(m_entry))
+  else $error("entry unknown while written");
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_valid)
+  else $error("entry written in the cycle after a reset cycle");
+
+  a_open_only :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> fifo_open)
+  else $error("entry written while the FIFO is closed");
+
+  a_type_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> entry_type != 2'd3)
+  else $error("unused entry type");
+
+  a_start_outside :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_start || write_line) |-> !inside_reg)
+  else $error("START or LINE inside an mPacket");
+
+  a_data_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) write_data |-> inside_reg)
+  else $error("DATA outside an mPacket");
+
+  a_data_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_start || (write_data && !last)) |=>
+        (!fifo_open || write_data))
+  else $error("mPacket entries not back to back");
+
+  a_full_words :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_data && !last) |-> nbytes == 4'd8)
+  else $error("DATA before the last with fewer than eight octets");
+
+  a_octet_count :
+  assert property (@(posedge clk) disable iff (!rst_n) write_data |-> nbytes <= 4'd8)
+  else $error("DATA with more than eight octets");
+
+  a_last_length :
+  assert property (@(posedge clk) disable iff (!rst_n) (write_data && last) |-> length >= {10'd0, nbytes})
+  else $error("length below the octets of the last entry");
+
+  // -------------------------------------------------------------------------
+  // Internal item stream
+  // -------------------------------------------------------------------------
+  a_state_known :
+  assert property (@(posedge clk) disable iff (!rst_n) state != STATE_UNUSED)
+  else $error("delineation in an unused state");
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= max_len)
+  else $error("data count past the maximum length");
+
+  a_max_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) max_len >= 14'd64)
+  else $error("maximum length below 64");
+
+  a_item_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        (hold_valid && (hold_type == ITEM_HDR || hold_type == ITEM_DATA)) |->
+        (item_valid && (item_type == ITEM_DATA || item_type == ITEM_END)))
+  else $error("header or data item not followed by data or end");
+
+  c_start_written :
+  cover property (@(posedge clk) disable iff (!rst_n) write_start);
+
+  c_line_written :
+  cover property (@(posedge clk) disable iff (!rst_n) write_line);
+
+  c_cut_by_close :
+  cover property (@(posedge clk) disable iff (!rst_n) write_data && !last ##1 !fifo_open);
+
+endmodule
+
+bind isl_rx_port isl_rx_port_checker u_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .fifo_open (fifo_open),
+    .m_valid   (m_valid),
+    .m_entry   (m_entry),
+    .item_valid(item_valid),
+    .item_type (item_type),
+    .hold_valid(hold_valid_reg),
+    .hold_type (hold_type_reg),
+    .state     (u_delineate.state_reg),
+    .count     (u_delineate.count_reg),
+    .max_len   (active_max_len_reg),
+    .cfg_valid (cfg_valid)
+);
