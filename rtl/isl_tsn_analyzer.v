@@ -312,9 +312,7 @@ module isl_tsn_analyzer (
             );
 
             // Receiver
-            isl_rx_port #(
-                .PORT(p)
-            ) u_rx_port (
+            isl_rx_port u_rx_port (
                 .clk        (rx_clk[p]),
                 .rst_n      (rx_rst_local_n),
                 .rx_data    (rx_data[p*`ISL_RXD_W +: `ISL_RXD_W]),
