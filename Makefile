@@ -8,16 +8,21 @@ TOP       := isl_tsn_analyzer
 RTL_F     := rtl/$(TOP).f
 MODELS_F  := dv/models/models.f
 SEEDS     ?= 1
+MUTANT_JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
 -include dv/top/top.mk
+-include dv/integ/integ.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all lint lint-verilator lint-slang test test-units elab synth pnr mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test test-units elab synth pnr mutants mutants-all clean
 
 all: lint test elab
+
+# The checks that every landing runs
+ci: lint test elab mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -35,7 +40,7 @@ lint-slang:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: test-units $(TOP_TESTS)
+test: test-units $(INTEG_TESTS) $(TOP_TESTS)
 
 test-units: $(addprefix test-unit-,$(UNIT_TESTS))
 
@@ -46,6 +51,15 @@ test-unit-%:
 	    $(SIM_RUN) $(BUILD)/unit/$* $$s dv/unit/$*/files.f tb \
 	        $(wildcard dv/unit/$*/*.c) -- $$flags || exit 1; \
 	done
+
+# -----------------------------------------------------------------------------
+# Mutants (deliberate test bugs, applied to copies of the tree)
+# -----------------------------------------------------------------------------
+mutants:
+	python3 dv/mutants/mutants.py run --jobs $(MUTANT_JOBS)
+
+mutants-all:
+	python3 dv/mutants/mutants.py run --all --jobs $(MUTANT_JOBS)
 
 # -----------------------------------------------------------------------------
 # Elaboration check, synthesis and layout
