@@ -9,6 +9,7 @@ RTL_F     := rtl/$(TOP).f
 MODELS_F  := dv/models/models.f
 SEEDS     ?= 1
 MUTANT_JOBS ?= $(shell nproc)
+JOBS      ?= $(shell nproc)
 
 include tools/tools.mk
 
@@ -21,8 +22,11 @@ UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f
 
 all: lint test elab
 
+TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(INTEG_TESTS) $(TOP_TESTS)
+
 # The checks that every landing runs
-ci: lint test elab mutants
+ci:
+	@dv/scripts/run_checks.sh $(JOBS) lint elab $(TEST_TARGETS) mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -40,7 +44,8 @@ lint-slang:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: test-units $(INTEG_TESTS) $(TOP_TESTS)
+test:
+	@dv/scripts/run_checks.sh $(JOBS) $(TEST_TARGETS)
 
 test-units: $(addprefix test-unit-,$(UNIT_TESTS))
 
