@@ -111,9 +111,11 @@ Offset   Name             Type  Reset         Description
 =======  ===============  ====  ============  =============================================
 
 The STATUS register holds ``port_up`` in bits [3:0] and ``port_locked`` in bits
-[7:4], bit ``p`` or ``4+p`` for port ``p``. A FIFO_OVERFLOW bit is set in every
-cycle in which the port's receive FIFO reports an overflow. When a set and a W1C
-clear of one bit meet in a cycle, the bit stays set.
+[7:4], bit ``p`` or ``4+p`` for port ``p``. A FIFO_OVERFLOW bit is set by the
+first overflow of the port's receive FIFO after that port's reset, a few core
+cycles after it. Later overflows before the next port reset do not set it again.
+When a set and a W1C clear of one bit meet in a cycle, the bit stays set. The
+rates of the receive interface never fill the FIFO, so the bit flags a fault.
 
 CAPTURE_CTRL has the capture enable in bit 0 and the capture mode in bits [5:4]
 (0 continuous ring, 1 triggered stop, 2 filtered, 3 reserved and passed on as
