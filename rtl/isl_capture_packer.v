@@ -230,6 +230,7 @@ module isl_capture_packer (
     reg timer_expired_reg;
     reg [NSW-1:0] last_placed_reg;
     reg err_reg;
+    reg stop_close_reg;
     reg [PW-1:0] free_reg;
 
     reg [CW-1:0] mk_count_reg;
@@ -306,10 +307,13 @@ module isl_capture_packer (
             end else if (c_valid_reg) begin
                 action = ACT_DROP;
             end
+        end else if (open && stop_close_reg) begin
+            action          = pad_needed ? ACT_PAD : ACT_CLOSE;
+            close_flag_stop = 1'b1;
         end else if (open && (timer_expired_reg || used_reg == capacity)) begin
             action           = pad_needed ? ACT_PAD : ACT_CLOSE;
             close_flag_timer = timer_expired_reg;
-        end else if (mk_at_start) begin
+        end else if (mk_at_start && !open) begin
             action = ACT_MARKER;
         end else if (c_valid_reg) begin
             if (too_big || !staging_fit) begin
@@ -472,6 +476,7 @@ module isl_capture_packer (
             timer_reg           <= {CW{1'b0}};
             timer_expired_reg   <= 1'b0;
             err_reg             <= 1'b0;
+            stop_close_reg      <= 1'b0;
             free_reg            <= {PW{1'b0}};
             mk_count_reg        <= {CW{1'b0}};
             mk_octets_reg       <= {CW{1'b0}};
@@ -494,6 +499,14 @@ module isl_capture_packer (
             end else begin
                 timer_reg <= timer_reg + 1'b1;
                 timer_expired_reg <= (cfg_close_timeout != {CW{1'b0}}) && (timer_reg >= cfg_close_timeout);
+            end
+
+            // A stop can end before its close gets into a full operation queue,
+            // so the close stays owed until it is queued.
+            if (err_start || (act_go && action == ACT_CLOSE)) begin
+                stop_close_reg <= 1'b0;
+            end else if (!run && !err_reg && open) begin
+                stop_close_reg <= 1'b1;
             end
 
             // completed buffers

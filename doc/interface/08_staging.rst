@@ -172,6 +172,11 @@ marker is merged into this marker. When capture runs again, the marker is
 written at once as the first record of the next buffer, before any later
 record.
 
+A stop that ends before the close could be made (for example while the
+packer's operation queue is full) still closes the open buffer with flag bit 1,
+and nothing more is placed in that buffer. A marker with SOURCE 2 or 3 is
+therefore always the first record of its buffer and never closes one.
+
 An AXI error response (section 9) stops the DMA. The packer then counts every
 record of every buffer whose completion has not been written, and every record
 of the open buffer, as dropped with SOURCE 2. It stops committing lines, takes

@@ -174,6 +174,15 @@ module isl_capture_packer_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         isl_capture_packer.act_go && isl_capture_packer.action == 3'd2 |-> isl_capture_packer.used_reg[2:0] == 3'd0 && isl_capture_packer.used_reg != 18'd0);
 
+    // host buffer bound
+    a_used_in_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.used_reg <= isl_capture_packer.capacity);
+    a_stop_marker_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.act_go && isl_capture_packer.action == 3'd3
+        && isl_capture_packer.mk_at_start |-> !isl_capture_packer.open);
+
 endmodule
 
 bind isl_capture_packer isl_capture_packer_checker u_checker (.*);

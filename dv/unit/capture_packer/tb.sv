@@ -1009,6 +1009,39 @@ module tb;
         m_cap = 512;
     endtask
 
+    // A staging marker pending while capture stops briefly with a nearly full
+    // buffer and a stalled copier. The buffer must still close as stopped, and
+    // the marker must open the next buffer.
+    task automatic phase_stop_marker_full_buffer();
+        cfg_buf_size = 9'd1;
+        m_cap = 512;
+        wait_drained();
+        repeat (12) send_record(0, 34);
+        wait_drained();
+
+        rb_ready_pct = 0;
+        wait_cycles(2);
+        repeat (3) send_record(0, 34);
+        checks++;
+        if (m_used != 510) fail($sformatf("stop marker: model holds %0d words, not 510", m_used));
+        send_record(0, 600);
+        wait_lane_empty();
+        wait_cycles(20);
+        checks++;
+        if (mk_count != 1 || mk_src != SRC_STAGING) fail("stop marker: no staging marker pending");
+
+        dma_running = 1'b0;
+        model_stop();
+        wait_cycles(20);
+        dma_running = 1'b1;
+        model_resume();
+        wait_cycles(3);
+        rb_ready_pct = 80;
+        wait_cycles(50);
+        send_record(0, 34);
+        flush_and_check("stop marker");
+    endtask
+
     // A DMA error while staging is full and a staging marker is pending.
     task automatic phase_full_then_error();
         cfg_buf_size = 9'd4;
@@ -1135,6 +1168,7 @@ module tb;
         phase_stop();
         phase_staging_full();
         phase_full_then_stop();
+        phase_stop_marker_full_buffer();
         phase_dma_error();
         phase_full_then_error();
         phase_random(3000);
