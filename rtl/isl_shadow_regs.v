@@ -84,6 +84,8 @@ module isl_shadow_regs (
     reg [NW-1:0] key_next;
     reg [NW-1:0] deadline_reg;
     reg [NW-1:0] deadline_next;
+    reg [P*CW-1:0] lag_latcomp_reg;
+    reg [P*CW-1:0] lag_latcomp_next;
 
     reg pending_reg;
     reg pending_next;
@@ -139,6 +141,14 @@ module isl_shadow_regs (
         input [DW-1:0] mask;
         begin
             merge = (old_value & ~mask) | (new_value & mask);
+        end
+    endfunction
+
+    function [CW-1:0] larger;
+        input [CW-1:0] first;
+        input [CW-1:0] second;
+        begin
+            larger = (first > second) ? first : second;
         end
     endfunction
 
@@ -241,6 +251,7 @@ module isl_shadow_regs (
         apply_sec_next   = apply_sec_reg;
         key_next         = key_reg;
         deadline_next    = deadline_reg;
+        lag_latcomp_next = lag_latcomp_reg;
         pending_next     = pending_reg;
         settling_next    = settling_reg;
         fresh_next       = 1'b0;
@@ -292,6 +303,10 @@ module isl_shadow_regs (
             applied_next  = shadow_reg;
             key_next      = act_key[FRAC+:NW];
             deadline_next = {act_key[FRAC+SETTLE+:NW-SETTLE] + 1'b1, act_key[FRAC+:SETTLE]};
+            for (port = 0; port < P; port = port + 1) begin
+                lag_latcomp_next[port*CW+:CW] =
+                    larger(applied_reg[port*CFG_W+LAT_LO+:CW], shadow_reg[port*CFG_W+LAT_LO+:CW]);
+            end
             pending_next  = 1'b0;
             settling_next = 1'b1;
             fresh_next    = 1'b1;
@@ -340,10 +355,11 @@ module isl_shadow_regs (
 
     // Data held under the flags above
     always @(posedge clk) begin
-        deadline_reg  <= deadline_next;
-        sched_now_reg <= sched_now_next;
-        sched_sec_reg <= sched_sec_next;
-        sched_ns_reg  <= sched_ns_next;
+        deadline_reg    <= deadline_next;
+        lag_latcomp_reg <= lag_latcomp_next;
+        sched_now_reg   <= sched_now_next;
+        sched_sec_reg   <= sched_sec_next;
+        sched_ns_reg    <= sched_ns_next;
     end
 
     // Deadline compare, split in halves
@@ -386,7 +402,10 @@ module isl_shadow_regs (
             assign cfg_snap_len[g*LW+:LW] = cfg[SNAP_LO+:LW];
             assign cfg_filter_en[g] = cfg[CTRL_LO+`ISL_PCTRL_FILTER_EN];
             assign cfg_filter_mask[g*FW+:FW] = cfg[FILT_LO+:FW];
-            assign cfg_latcomp[g*CW+:CW] = cfg[LAT_LO+:CW];
+
+            // Receivers stamp with the old LATCOMP until the key, so the lane
+            // lag keeps the larger of both values until settling ends.
+            assign cfg_latcomp[g*CW+:CW] = settling_reg ? lag_latcomp_reg[g*CW+:CW] : cfg[LAT_LO+:CW];
         end
     endgenerate
 

@@ -44,8 +44,11 @@ unless older descriptors are queued ahead of it.
 
 The delayed core time is ``core_time`` as it was five core cycles before the
 cycle in which the item is presented. It is monotonic, because ``core_time``
-never steps. The lag of port ``p`` is its latency compensation (the port's LATCOMP
-register of section 10, unsigned 16.16 ns) plus ``L_pipe`` and ``L_servo``.
+never steps. The lag of port ``p`` is its latency compensation (unsigned 16.16
+ns) plus ``L_pipe`` and ``L_servo``. The latency compensation is the port's
+applied LATCOMP, except while an apply settles, when it is the larger of the old
+and the new LATCOMP (section 10.7). The bound therefore stays below every
+mPacket that the port stamped with the old value.
 
 The following table gives the constants of the release rule.
 
@@ -110,8 +113,8 @@ set. The last key is not changed by a late item, and the ring stays
 non-decreasing in time.
 
 A descriptor is late only when its port broke its bound, for example while its
-time servo is not yet locked, or within one lag after LATCOMP is lowered. The
-late counter MERGE_LATE (section 10) counts every late item, records and steps
+time servo is not yet locked. An apply that lowers or raises LATCOMP makes no
+descriptor late. The late counter MERGE_LATE (section 10) counts every late item, records and steps
 alike. It is 32 bits wide, wraps, and is cleared by the core reset. In normal
 operation it stays at zero.
 

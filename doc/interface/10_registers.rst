@@ -190,6 +190,14 @@ arrive. BUSY clears no more than four cycles after the core time reaches that
 point. A GO command executed while BUSY is set is refused. It sets REFUSED and
 changes nothing else.
 
+The LATCOMP value that the block gives the record lane (``cfg_latcomp``, used
+for the port's lag in section 7) follows the applied view except while an apply
+settles. From the cycle after the activation until the cycle in which BUSY
+clears, it is, for each port, the larger of the LATCOMP applied before the
+activation and the one applied by it. The receivers stamp every mPacket that
+starts before the key with the old value, so a lowered LATCOMP reaches the lag
+only once settling has ended, while a raised one reaches it at the activation.
+
 The following table lists the bits of APPLY_STATUS.
 
 ===  ========  ====  ====================================================

@@ -227,8 +227,31 @@ module isl_regs_checker (
 
     a_cfg_stable :
     assert property (@(posedge clk) disable iff (!rst_n) !cfg_apply |=> cfg_apply || $stable(
-        {cfg_key, cfg_snap_len, cfg_filter_en, cfg_filter_mask, cfg_latcomp, pcfg_data}
+        {cfg_key, cfg_snap_len, cfg_filter_en, cfg_filter_mask, pcfg_data}
     ));
+
+    // lane lag against the applied LATCOMP
+    genvar p;
+    generate
+        for (p = 0; p < 4; p = p + 1) begin : g_lag
+            wire [`ISL_PCFG_W-1:0] word = pcfg_data[p*`ISL_PCFG_W+:`ISL_PCFG_W];
+            wire [31:0] lag = cfg_latcomp[p*32+:32];
+            wire [31:0] applied = word[`ISL_PCFG_LATCOMP];
+
+            a_lag_covers_applied :
+            assert property (@(posedge clk) disable iff (!rst_n) lag >= applied);
+            a_lag_settles_to_applied :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                !cfg_apply |=> cfg_apply || $stable(
+                lag
+            ) || lag == applied);
+            a_lag_never_rises :
+            assert property (@(posedge clk) disable iff (!rst_n)
+                !cfg_apply |=> cfg_apply || lag <= $past(
+                lag
+            ));
+        end
+    endgenerate
 
     a_cfg_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

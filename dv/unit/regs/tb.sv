@@ -329,6 +329,8 @@ module tb;
     bit             m_pending;
     bit             m_settling;
     bit     [ 63:0] m_deadline;
+    bit     [ 31:0] m_lag_hold              [   P];
+    longint         m_deadline_cycle;
     bit             m_refused;
     bit             m_expect_sched;
     bit             m_expect_now;
@@ -351,20 +353,21 @@ module tb;
             m_tb[i]  = remote_reset_value(1, i);
             m_dma[i] = remote_reset_value(2, i);
         end
-        m_overflow      = '0;
-        m_capture_en    = 1'b0;
-        m_mode          = 2'd0;
-        m_close_timeout = 32'd390625;
-        m_irq_enable    = '0;
-        m_apply_done    = 1'b0;
-        m_apply_ns      = '0;
-        m_apply_sec     = '0;
-        m_key           = '0;
-        m_pending       = 1'b0;
-        m_settling      = 1'b0;
-        m_deadline      = '0;
-        m_refused       = 1'b0;
-        m_expect_sched  = 1'b0;
+        m_overflow       = '0;
+        m_capture_en     = 1'b0;
+        m_mode           = 2'd0;
+        m_close_timeout  = 32'd390625;
+        m_irq_enable     = '0;
+        m_apply_done     = 1'b0;
+        m_apply_ns       = '0;
+        m_apply_sec      = '0;
+        m_key            = '0;
+        m_pending        = 1'b0;
+        m_settling       = 1'b0;
+        m_deadline       = '0;
+        m_deadline_cycle = -1;
+        m_refused        = 1'b0;
+        m_expect_sched   = 1'b0;
     endfunction
 
     function automatic bit [31:0] strobe_mask(bit [3:0] strb);
@@ -386,6 +389,18 @@ module tb;
         longint now = core_ns();
         return m_settling && !m_pending && now >= longint'(m_deadline) - 8
                && now < longint'(m_deadline) + 16;
+    endfunction
+
+    // The lane lag takes the larger of the old and new LATCOMP from the
+    // activation until settling ends. Either value is accepted from 8 ns before
+    // the deadline until four cycles after core time first reached it.
+    function automatic bit lag_ok(int p, bit [31:0] got);
+        bit [31:0] settled = m_applied[p][2];
+        if (!m_settling) return got == settled;
+        if (core_ns() < longint'(m_deadline) - 8) return got == m_lag_hold[p];
+        if (m_deadline_cycle < 0 || cycle <= m_deadline_cycle + 4)
+            return got == settled || got == m_lag_hold[p];
+        return got == settled;
     endfunction
 
     function automatic bit model_busy();
@@ -569,7 +584,22 @@ module tb;
             m_overflow |= fifo_overflow;
 
             // Activation
+            // Lane lag, every cycle
+            if (m_settling && m_deadline_cycle < 0 && core_ns() >= longint'(m_deadline))
+                m_deadline_cycle = cycle;
+            for (int p = 0; p < P; p++) begin
+                check(lag_ok(p, cfg_latcomp[p*32+:32]), $sformatf(
+                      "port %0d cfg_latcomp %h, applied %h, settling lag %h",
+                      p,
+                      cfg_latcomp[p*32+:32],
+                      m_applied[p][2],
+                      m_lag_hold[p]
+                      ));
+            end
+
             if (act_valid && m_pending) begin
+                bit [31:0] lag_before[P];
+                for (int p = 0; p < P; p++) lag_before[p] = m_applied[p][2];
                 for (int p = 0; p < P; p++)
                 for (int r = 0; r < NPREG; r++) m_applied[p][r] = m_shadow[p][r];
                 // A write that completed in the previous cycle executes in the
@@ -577,8 +607,12 @@ module tb;
                 // slave idle whenever an activation can occur.
                 if (last_shadow_cycle == cycle - 1)
                     m_applied[last_shadow_port][last_shadow_reg] = last_shadow_old;
+                for (int p = 0; p < P; p++) begin
+                    m_lag_hold[p] = (lag_before[p] > m_applied[p][2]) ? lag_before[p] : m_applied[p][2];
+                end
                 m_key             = act_key[79:16];
                 m_deadline        = act_key[79:16] + SETTLE_NS;
+                m_deadline_cycle  = -1;
                 m_pending         = 1'b0;
                 m_settling        = 1'b1;
                 m_apply_done      = 1'b1;
@@ -653,7 +687,7 @@ module tb;
                 word[`ISL_PCFG_CODES] == {m_applied[p][8], m_applied[p][7], m_applied[p][6], m_applied[p][5]},
                 $sformatf("port %0d codes", p));
             check(word[`ISL_PCFG_KEY] == m_key, $sformatf("port %0d pcfg key", p));
-            check(cfg_latcomp[p*32+:32] == m_applied[p][2], $sformatf("port %0d cfg_latcomp", p));
+            check(lag_ok(p, cfg_latcomp[p*32+:32]), $sformatf("port %0d cfg_latcomp", p));
             check(cfg_snap_len[p*`ISL_LEN_W+:`ISL_LEN_W] == m_applied[p][3][13:0], $sformatf(
                   "port %0d snap", p));
             check(cfg_filter_en[p] == m_applied[p][0][2], $sformatf("port %0d filter_en", p));
@@ -1085,6 +1119,43 @@ module tb;
         $display("INFO settle edge: BUSY polled %0d times across the deadline", polls);
     endtask
 
+    // LATCOMP lowered on port 0 and raised on port 1 by an apply 1 ms ahead.
+    // The lane lag must hold the larger value until the key plus the settling
+    // margin has passed.
+    task automatic test_latcomp_lag();
+        localparam bit [31:0] HIGH = 32'd200 << 16;
+        localparam bit [31:0] RAISED = 32'd300 << 16;
+        longint key;
+        reg_write(20'(PORT_SHADOW + 0 * PORT_STRIDE + 'h08), HIGH);
+        reg_write(20'(PORT_SHADOW + 1 * PORT_STRIDE + 'h08), 32'd0);
+        reg_write(APPLY_CMD, 32'h1);
+        wait_not_pending();
+        settle();
+        check(cfg_latcomp[0+:32] == HIGH && cfg_latcomp[32+:32] == 0, "latcomp before the test");
+
+        reg_write(20'(PORT_SHADOW + 0 * PORT_STRIDE + 'h08), 32'd0);
+        reg_write(20'(PORT_SHADOW + 1 * PORT_STRIDE + 'h08), RAISED);
+        key = core_ns() + 1_000_000;
+        at_time_key = key;
+        reg_write(APPLY_CMD, 32'h3);
+        wait_not_pending();
+        check(cfg_latcomp[0+:32] == HIGH, "lowered latcomp taken before the key");
+        check(cfg_latcomp[32+:32] == RAISED, "raised latcomp not taken at activation");
+
+        time_jump = key - 100 - core_ns();
+        idle_cycles(4);
+        check(cfg_latcomp[0+:32] == HIGH, "lowered latcomp taken just before the key");
+        time_jump = key + SETTLE_NS - 300 - core_ns();
+        idle_cycles(4);
+        check(cfg_latcomp[0+:32] == HIGH, "lowered latcomp taken before the settling deadline");
+        expect_read(20'(PORT_APPLIED + 0 * PORT_STRIDE + 'h08), 32'd0);
+
+        while (core_ns() < key + SETTLE_NS + 20) @(posedge clk);
+        check(cfg_latcomp[0+:32] == 0, "lowered latcomp not taken after the settling deadline");
+        check(cfg_latcomp[32+:32] == RAISED, "raised latcomp lost after settling");
+        quiet_check();
+    endtask
+
     task automatic test_stray_activation();
         int pulses_before = apply_pulses;
         stray_act = 1;
@@ -1218,7 +1289,8 @@ module tb;
                 end
             join_any
             disable fork;
-            check(tb_rb_valid || dma_rb_valid || bvalid || rvalid, $sformatf("reset case %0d not reached", which));
+            check(tb_rb_valid || dma_rb_valid || bvalid || rvalid, $sformatf(
+                  "reset case %0d not reached", which));
             assert_reset();
             rb_min_delay = 0;
             rb_max_delay = 8;
@@ -1326,6 +1398,7 @@ module tb;
         settle();
         test_write_at_activation();
         test_apply_at_time();
+        test_latcomp_lag();
         test_settle_edge();
         settle();
         test_irq();
