@@ -44,9 +44,11 @@ module isl_servo (
   wire detect;
   wire fall_first;
 
-  // The falling-edge chain runs on the inverted core clock, which clock
-  // tree synthesis must treat as a clock cell.
-  assign clk_inv = ~clk;
+  // The falling-edge chain runs on the inverted core clock.
+  isl_clock_inv u_clock_inv (
+      .clk_in (clk),
+      .clk_out(clk_inv)
+  );
 
   isl_sync2 #(
       .WIDTH(1)

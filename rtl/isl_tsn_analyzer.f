@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/lib/isl_async_fifo.v
 rtl/lib/isl_bus_sync.v
+rtl/lib/isl_clock_inv.v
 rtl/lib/isl_pulse_sync.v
 rtl/lib/isl_ram_1r1w.v
 rtl/lib/isl_ram_sp.v

@@ -187,6 +187,11 @@ module isl_port_time_checker (
 
   localparam PERIOD = 1 << `ISL_SRV_PERIOD_LOG2;
 
+  // The servo registers the stamp at most four core cycles after the mark
+  // toggles (first flop late by a cycle, two synchronizer flops, detect). One
+  // receive cycle more covers the phase between the clocks.
+  localparam CORE_SAMPLE = 5;
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {time_ns, time_frac, time_locked, srv_mark}
@@ -214,6 +219,29 @@ module isl_port_time_checker (
       srv_stamp
   ))
   else $error("stamp changed without a mark");
+
+  // held data beside the synchronized mark
+  a_stamp_settled_before_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) srv_mark != $past(
+      srv_mark
+  ) |-> $past(
+      srv_stamp, 1
+  ) == $past(
+      srv_stamp, 2
+  ) && $past(
+      srv_stamp, 2
+  ) == $past(
+      srv_stamp, 3
+  ))
+  else $error("stamp changed within two cycles before its mark");
+
+  a_stamp_held_for_core :
+  assert property (@(posedge clk) disable iff (!rst_n) srv_mark != $past(
+      srv_mark
+  ) |=> $stable(
+      srv_stamp
+  ) [* CORE_SAMPLE])
+  else $error("stamp changed before the core side can have sampled it");
 
   a_mark_period :
   assert property (@(posedge clk) disable iff (!rst_n) srv_mark != $past(

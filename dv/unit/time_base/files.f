@@ -2,6 +2,7 @@
 +incdir+dv/unit/time_base
 rtl/lib/isl_sync2.v
 rtl/lib/isl_reset_sync.v
+rtl/lib/isl_clock_inv.v
 rtl/isl_seq_div.v
 rtl/isl_time_mul.v
 rtl/isl_pps.v
