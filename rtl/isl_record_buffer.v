@@ -96,6 +96,7 @@ module isl_record_buffer #(
   reg     [  IDX_W-1:0] alloc_low;
   reg     [  IDX_W-1:0] alloc_high;
   reg     [    IDX_W:0] free_count;
+  wire                  pool_low;
   integer               index;
 
   always @* begin
@@ -142,12 +143,18 @@ module isl_record_buffer #(
   // at the rates of the receive stream, and the builder then drops.
   assign pool_short = free_count < 2;
 
+  // Reads go ahead of gather writes while at least four registers are free.
+  // With writes always first, a port that is receiving at line rate keeps its
+  // memory busy a third of the time and holds off the packer.
+  assign pool_low   = free_count < 4;
+
   // -------------------------------------------------------------------------
   // Writer
   // -------------------------------------------------------------------------
   reg  [IDX_W-1:0] write_idx;
   reg  [ POOL-1:0] write_onehot;
   wire             write_valid;
+  wire             write_go;
 
   always @* begin
     write_idx    = {IDX_W{1'b0}};
@@ -157,10 +164,11 @@ module isl_record_buffer #(
         write_idx = index[IDX_W-1:0];
       end
     end
-    write_onehot[write_idx] = |pend_reg;
+    write_onehot[write_idx] = write_go;
   end
 
   assign write_valid = |pend_reg;
+  assign write_go    = write_valid && (pool_low || !s_rd_valid);
 
   // -------------------------------------------------------------------------
   // Placement
@@ -387,11 +395,10 @@ module isl_record_buffer #(
   // -------------------------------------------------------------------------
   // Memory and read port
   // -------------------------------------------------------------------------
-  // Line writes have priority, and reads take the cycles with none pending.
   reg  m_rd_valid_reg;
   wire read_take;
 
-  assign s_rd_ready = rst_n && !write_valid;
+  assign s_rd_ready = rst_n && !write_go;
   assign read_take  = s_rd_valid && s_rd_ready;
 
   always @(posedge clk) begin
@@ -408,9 +415,9 @@ module isl_record_buffer #(
       .ADDR_W(LINE_AW)
   ) u_ram (
       .clk  (clk),
-      .en   (write_valid || read_take),
-      .we   (write_valid),
-      .addr (write_valid ? line_addr_reg[write_idx] : s_rd_addr),
+      .en   (write_go || read_take),
+      .we   (write_go),
+      .addr (write_go ? line_addr_reg[write_idx] : s_rd_addr),
       .wdata(line_data_reg[write_idx]),
       .rdata(m_rd_data)
   );
