@@ -39,9 +39,10 @@ Reset              Effect
                    their reset state. The monotonic time restarts from 0, with epoch 0
                    and offset 0, and any pending step, scheduled action or register
                    access is dropped. The receivers discard what they receive until
-                   the core reset has ended, and resume at the next ``/S/``. The port
-                   time counters keep running, and the servo acquires them again
-                   (section 4.7).
+                   their receive FIFOs reopen (3.3), and resume at the next ``/S/``.
+                   The port time counters keep running, and the servo acquires them
+                   again (section 4.7). The port registers return to their reset
+                   values, so capture stays off until software sets it up again.
 ``rx_rst_n[p]``    The receiver and the port time counter of port p stop and return
                    to reset. An mPacket whose start had crossed to the core is closed
                    there as truncated, so it still appears exactly once. The servo of
@@ -56,11 +57,12 @@ access or an mPacket presented in the first cycle after a reset ends is served.
 ----------------
 
 Each port's receive FIFO carries its receive entries from the receive domain to
-the core. Its write side accepts entries only while both domains are out of
-reset and its flush after a reset of either side has completed. Entries in the
-FIFO when either side is reset are discarded, and the pointers of both sides
-restart together, so no entry is read twice. The receiver discards its input
-while the write side is closed and resumes at the next ``/S/``.
+the core. Its write side accepts entries from the first receive cycle after the
+receive reset ends, and from the fourth receive clock edge after a core reset
+ends. Entries in the FIFO when either side is reset are discarded, and the
+pointers of both sides restart together, so no entry is read twice. The receiver
+discards its input while the write side is closed and resumes at the next
+``/S/``.
 
 3.4 Time counters and the unlocked flag
 ---------------------------------------
@@ -69,5 +71,14 @@ Each port time counter runs in its receive domain and is kept equal to the core
 monotonic time by the servo (section 4.7). The receiver stamps every mPacket
 with the port time, and sets the time-unlocked flag on every mPacket that
 starts while the port's servo is not locked. The flag is carried into the
-record header. The lock state of every port is readable in the STATUS register
+record header.
+
+Until the servo has acquired a port again, its first-octet times can be far
+from the core time. After a core reset alone the port time runs ahead, and after
+a port reset it restarts from 0. The record builder therefore replaces the time
+of an mPacket or line event by the core time at which its entry is taken when
+the time is more than 1,024 ns ahead of that core time, or below the time of the
+port's previous mPacket. A replaced mPacket time also sets the time-unlocked
+flag of its record. The port's records stay in non-decreasing time in both
+cases. The lock state of every port is readable in the STATUS register
 (section 10.5) and SRV_STATUS (section 11.6).

@@ -32,7 +32,11 @@ module isl_async_fifo #(
   // Resets seen across the crossing
   // -------------------------------------------------------------------------
   // Each reset enters the other domain through a reset synchronizer, whose
-  // immediate assertion catches a reset pulse of any width.
+  // immediate assertion catches a reset pulse of any width. Either reset
+  // therefore zeroes the pointers of both sides before either side leaves
+  // reset, and the peer reset holds a side three edges past the other side's
+  // reset, so neither side can see a stale pointer and no flush handshake is
+  // needed. Both sides accept transfers in their first cycle out of reset.
   wire peer_rd_rst_n;
   wire peer_wr_rst_n;
   wire wr_side_rst_n;
@@ -60,14 +64,9 @@ module isl_async_fifo #(
   reg  [ PTR_W-1:0] wr_bin_next;
   reg  [ PTR_W-1:0] wr_gray_reg;
   reg  [ PTR_W-1:0] wr_gray_next;
-  reg               wr_hello_reg;
-  reg               wr_hello_next;
-  reg               wr_open_reg;
-  reg               wr_open_next;
   reg               wr_overflow_reg;
   reg               wr_overflow_next;
   wire [ PTR_W-1:0] rd_gray_sync;
-  wire              rd_closed_sync;
   wire              wr_full;
   wire [ PTR_W-1:0] wr_bin_inc;
 
@@ -75,11 +74,7 @@ module isl_async_fifo #(
   reg  [ PTR_W-1:0] rd_bin_next;
   reg  [ PTR_W-1:0] rd_gray_reg;
   reg  [ PTR_W-1:0] rd_gray_next;
-  reg               rd_ack_reg;
-  reg               rd_ack_next;
   wire [ PTR_W-1:0] wr_gray_sync;
-  wire              wr_hello_sync;
-  wire              rd_closed;
   wire              rd_empty;
   wire              rd_take;
   wire [ PTR_W-1:0] rd_bin_inc;
@@ -106,12 +101,12 @@ module isl_async_fifo #(
   // Write side
   // =========================================================================
   isl_sync2 #(
-      .WIDTH(PTR_W + 1)
+      .WIDTH(PTR_W)
   ) u_to_wr (
       .clk  (wr_clk),
       .rst_n(wr_side_rst_n),
-      .d    ({rd_closed, rd_gray_reg}),
-      .q    ({rd_closed_sync, rd_gray_sync})
+      .d    (rd_gray_reg),
+      .q    (rd_gray_sync)
   );
 
   assign wr_full    = wr_gray_reg == {~rd_gray_sync[PTR_W-1:PTR_W-2], rd_gray_sync[PTR_W-3:0]};
@@ -122,21 +117,11 @@ module isl_async_fifo #(
   always @* begin
     wr_bin_next      = wr_bin_reg;
     wr_gray_next     = wr_gray_reg;
-    wr_hello_next    = wr_hello_reg;
-    wr_open_next     = wr_open_reg;
     wr_overflow_next = wr_open && s_valid && wr_full;
 
     if (wr_accept) begin
       wr_bin_next  = wr_bin_inc;
       wr_gray_next = wr_bin_inc ^ (wr_bin_inc >> 1);
-    end
-
-    // Announce after the read side is seen closed, open once it reopens
-    if (!wr_hello_reg && rd_closed_sync) begin
-      wr_hello_next = 1'b1;
-    end
-    if (wr_hello_reg && !wr_open_reg && !rd_closed_sync) begin
-      wr_open_next = 1'b1;
     end
   end
 
@@ -144,33 +129,29 @@ module isl_async_fifo #(
     if (!wr_side_rst_n) begin
       wr_bin_reg      <= {PTR_W{1'b0}};
       wr_gray_reg     <= {PTR_W{1'b0}};
-      wr_hello_reg    <= 1'b0;
-      wr_open_reg     <= 1'b0;
       wr_overflow_reg <= 1'b0;
     end else begin
       wr_bin_reg      <= wr_bin_next;
       wr_gray_reg     <= wr_gray_next;
-      wr_hello_reg    <= wr_hello_next;
-      wr_open_reg     <= wr_open_next;
       wr_overflow_reg <= wr_overflow_next;
     end
   end
 
   // Both sides close in the first cycle of a reset, before the registers
   // see it, because the reset synchronizers assert at any time.
-  assign wr_open     = wr_open_reg && wr_side_rst_n;
+  assign wr_open     = wr_side_rst_n;
   assign wr_overflow = wr_overflow_reg;
 
   // =========================================================================
   // Read side
   // =========================================================================
   isl_sync2 #(
-      .WIDTH(PTR_W + 1)
+      .WIDTH(PTR_W)
   ) u_to_rd (
       .clk  (rd_clk),
       .rst_n(rd_side_rst_n),
-      .d    ({wr_hello_reg, wr_gray_reg}),
-      .q    ({wr_hello_sync, wr_gray_sync})
+      .d    (wr_gray_reg),
+      .q    (wr_gray_sync)
   );
 
   assign rd_empty   = rd_gray_reg == wr_gray_sync;
@@ -181,19 +162,10 @@ module isl_async_fifo #(
   always @* begin
     rd_bin_next  = rd_bin_reg;
     rd_gray_next = rd_gray_reg;
-    rd_ack_next  = rd_ack_reg;
 
     if (rd_take) begin
       rd_bin_next  = rd_bin_inc;
       rd_gray_next = rd_bin_inc ^ (rd_bin_inc >> 1);
-    end
-
-    // Acknowledge only a hello raised after this side closed, with the
-    // write pointer seen at zero. Synchronizer reset values read as no
-    // hello on this side and as not closed on the write side, so neither
-    // side can move on a stale level.
-    if (!rd_ack_reg && wr_hello_sync && wr_gray_sync == {PTR_W{1'b0}}) begin
-      rd_ack_next = 1'b1;
     end
   end
 
@@ -201,16 +173,13 @@ module isl_async_fifo #(
     if (!rd_side_rst_n) begin
       rd_bin_reg  <= {PTR_W{1'b0}};
       rd_gray_reg <= {PTR_W{1'b0}};
-      rd_ack_reg  <= 1'b0;
     end else begin
       rd_bin_reg  <= rd_bin_next;
       rd_gray_reg <= rd_gray_next;
-      rd_ack_reg  <= rd_ack_next;
     end
   end
 
-  assign rd_closed   = !rd_ack_reg;
-  assign m_valid     = rd_ack_reg && rd_side_rst_n && !rd_empty;
-  assign m_src_reset = !rd_ack_reg || !rd_side_rst_n;
+  assign m_valid     = rd_side_rst_n && !rd_empty;
+  assign m_src_reset = !rd_side_rst_n;
 
 endmodule

@@ -92,6 +92,9 @@ module tb;
   int          resets_rd = 0;
   int          first_cycle_writes = 0;
   int          first_cycle_reads = 0;
+  int          first_cycle_alone = 0;
+  int          first_cycle_accepts = 0;
+  int          rd_up_cycles = 0;
   bit          traffic_on = 1;
   bit          pending_valid = 0;
   word_t       pending_word;
@@ -179,9 +182,16 @@ module tb;
   always @(posedge wr_clk) begin
     wr_rst_d <= wr_rst_n;
     if (wr_rst_n && !wr_rst_d && s_valid) first_cycle_writes++;
+
+    // After a write-side reset alone, a write in its first cycle is taken
+    if (wr_rst_n && !wr_rst_d && s_valid && rd_up_cycles > 8) begin
+      first_cycle_alone++;
+      if (wr_open) first_cycle_accepts++;
+    end
   end
   always @(posedge rd_clk) begin
     rd_rst_d <= rd_rst_n;
+    rd_up_cycles <= rd_rst_n ? rd_up_cycles + 1 : 0;
     if (rd_rst_n && !rd_rst_d && m_ready) first_cycle_reads++;
   end
 
@@ -249,11 +259,16 @@ module tb;
         1.0e6 * (real'(wr_edges - wr_edges_half) - real'(rd_edges - rd_edges_half)) / real'(rd_edges - rd_edges_half));
     $display("RESULT async_fifo: writes in the first cycle after reset %0d, reads %0d",
              first_cycle_writes, first_cycle_reads);
+    $display("RESULT async_fifo: first-cycle writes after a write reset alone taken %0d of %0d",
+             first_cycle_accepts, first_cycle_alone);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     if (reads < MIN_READS) $fatal(1, "TEST FAILED: %0d reads, minimum %0d", reads, MIN_READS);
     if (resets_wr + resets_rd < MIN_RESETS) $fatal(1, "TEST FAILED: too few resets");
     if (overflows == 0) $fatal(1, "TEST FAILED: full FIFO never reached");
     if (first_cycle_writes < resets_wr) $fatal(1, "TEST FAILED: missing first-cycle writes");
+    if (first_cycle_alone < 4 || first_cycle_accepts != first_cycle_alone)
+      $fatal(1, "TEST FAILED: %0d of %0d writes in the first cycle after a write reset taken",
+             first_cycle_accepts, first_cycle_alone);
     $display("TEST PASSED");
     $finish;
   end
