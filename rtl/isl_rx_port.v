@@ -347,7 +347,10 @@ module isl_rx_port (
   // Check stage: configuration adoption and start fields
   // -------------------------------------------------------------------------
   wire [KEY_LOW_W-1:0] pending_time_ns_low = check_time_pending_reg[`ISL_FRAC_W+:KEY_LOW_W];
-  wire key_reached = check_key_high_gt_reg ||
+  // The first word after a reset is adopted whatever its key, because the port
+  // time restarts from 0 and cannot be judged until the servo acquires it.
+  reg restart_reg;
+  wire key_reached = restart_reg || check_key_high_gt_reg ||
         (check_key_high_eq_reg && (pending_time_ns_low >= pending_key[KEY_LOW_W-1:0]));
   wire adopt = check_is_start && pending_valid_reg && (check_gen_reg == pending_gen_reg) && key_reached;
 
@@ -563,6 +566,14 @@ module isl_rx_port (
 
   always @(posedge clk) begin
     if (cfg_valid) pending_reg <= cfg_data;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_reg <= 1'b1;
+    end else if (adopt) begin
+      restart_reg <= 1'b0;
+    end
   end
 
   // -------------------------------------------------------------------------

@@ -256,7 +256,17 @@ mPacket received before its word, or by the reset values when there is none.
 
 After a reset of the receive domain the port is disabled, with preemption off,
 a maximum length of 9,216, no latency compensation and the code table at its
-reset values, until an mPacket adopts the first configuration word.
+reset values, until an mPacket adopts the first configuration word. The first
+word after the reset is adopted by the next mPacket whatever its key, because
+the port time restarts from 0 and is not related to the core time until the
+servo acquires it. After a reset of the receive domain alone, the last word
+delivered before the reset is delivered again in the second receive cycle after
+it ends (``r`` = 1), so an mPacket in the first cycle after the reset is received
+with the configuration that was in use. The newest word follows when the
+crossing has completed, and is adopted by its key. After a core reset the
+crossing delivers only the newest word, which carries the register reset values
+(section 10.4), so the port is then disabled until software applies its
+configuration again.
 
 5.9 Resets and Flushes
 ----------------------
@@ -265,8 +275,8 @@ A reset of the receive domain abandons the mPacket in progress, closes the open
 preemptable frame and ends any line-event run. An mPacket whose ``/S/`` word is
 at the pins in the first cycle after the reset ends is received normally.
 
-While the receive FIFO is closed (during a reset of either domain and its
-flush), the receiver writes nothing. An mPacket that was not whole when the
+While the receive FIFO is closed (during a reset of either domain, section 3.3),
+the receiver writes nothing. An mPacket that was not whole when the
 FIFO closed delivers nothing more, and the core side closes it as truncated.
 An mPacket that started while the FIFO was closed is not delivered at all, and
 reception resumes with the next mPacket. The receiver keeps its own state

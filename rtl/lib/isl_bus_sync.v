@@ -93,8 +93,21 @@ module isl_bus_sync #(
   reg              valid_reg;
   reg              armed_reg;
 
+  reg              kept_reg;
   wire             req_sync;
   wire             take;
+  wire             replay;
+  wire             kept_rst_n;
+
+  // The last word taken is kept through a reset of this side alone and given
+  // again in the second cycle after the reset ends, long before the resend
+  // can arrive, so the destination is configured from its first cycle. Only
+  // a source reset forgets it.
+  isl_reset_sync u_src_rst_to_dst (
+      .clk      (dst_clk),
+      .rst_in_n (src_rst_n),
+      .rst_out_n(kept_rst_n)
+  );
 
   isl_sync2 #(
       .WIDTH(1)
@@ -106,7 +119,8 @@ module isl_bus_sync #(
   );
 
   // A request still high from before the reset is ignored until it drops.
-  assign take = req_sync && armed_reg && !ack_reg;
+  assign take   = req_sync && armed_reg && !ack_reg;
+  assign replay = kept_reg && !dst_up_reg;
 
   always @(posedge dst_clk) begin
     if (take) begin
@@ -122,7 +136,7 @@ module isl_bus_sync #(
       valid_reg  <= 1'b0;
     end else begin
       dst_up_reg <= 1'b1;
-      valid_reg  <= take;
+      valid_reg  <= take || replay;
 
       if (!req_sync) begin
         armed_reg <= 1'b1;
@@ -133,6 +147,14 @@ module isl_bus_sync #(
       end else if (!req_sync) begin
         ack_reg <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge dst_clk) begin
+    if (!kept_rst_n) begin
+      kept_reg <= 1'b0;
+    end else if (take) begin
+      kept_reg <= 1'b1;
     end
   end
 

@@ -60,6 +60,8 @@ module tb;
     bit  have;
     int  last_seen;
     int  pulses;
+    int  first_after_reset;
+    bit  await_first;
     int  prior_pulses;
     longint cycle;
 
@@ -86,6 +88,8 @@ module tb;
             check(seq <= newest, $sformatf("delivered %0d, newest is %0d", seq, newest));
             check(seq >= last_seen, $sformatf("delivered %0d after %0d", seq, last_seen));
             check(dst_data[31:0] == value_low(seq), $sformatf("data of %0d corrupted", seq));
+            if (await_first) first_after_reset = seq;
+            await_first = 1'b0;
             last_seen = seq;
         end
     end
@@ -125,18 +129,28 @@ module tb;
         check(pulses == prior, $sformatf("%s: %0d deliveries while quiet", name, pulses - prior));
     endtask
 
+    // The last value taken comes again in the second cycle after the reset,
+    // then the newest value through the handshake.
     task automatic dst_reset(input int cycles);
         int prior;
+        int kept;
         @(posedge dst_clk);
         #0.2;
+        kept = last_seen;
         dst_rst_n = 1'b0;
         repeat (cycles) @(posedge dst_clk);
         #0.2;
         dst_rst_n = 1'b1;
         last_seen = 0;
         prior = pulses;
-        repeat (60) @(posedge dst_clk);
-        check(pulses == prior + (have ? 1 : 0),
+        await_first = 1'b1;
+        repeat (2) @(posedge dst_clk);
+        #0.2;
+        check(!have || pulses == prior + 1, "kept value not given in the second cycle after reset");
+        check(!have || first_after_reset == kept,
+              $sformatf("kept value %0d given again as %0d", kept, first_after_reset));
+        repeat (58) @(posedge dst_clk);
+        check(pulses == prior + (have ? 2 : 0),
               $sformatf("%0d deliveries after a destination reset", pulses - prior));
         check(!have || last_seen == newest, "destination reset resent the newest value");
     endtask
@@ -156,6 +170,8 @@ module tb;
         have = 1'b0;
         last_seen = 0;
         pulses = 0;
+        await_first = 1'b0;
+        first_after_reset = 0;
         cycle = 0;
         repeat (5) @(posedge src_clk);
         dst_rst_n = 1'b1;
@@ -220,7 +236,7 @@ module tb;
             prior_pulses = pulses;
             dst_rst_n = 1'b1;
             repeat (60) @(posedge dst_clk);
-            check(pulses == prior_pulses + 1,
+            check(pulses == prior_pulses + 2,
                   $sformatf("%0d deliveries for values sent during a destination reset", pulses - prior_pulses));
             check(last_seen == newest, "newest value after values sent during a reset");
         end

@@ -251,6 +251,7 @@ module tb;
   bit [          31:0] m_latcomp;
   bit [         127:0] m_codes;
   bit                  m_pending_valid;
+  bit                  m_restart;
   bit [         239:0] m_pending;
   bit                  m_frame_open;
   bit [           1:0] m_frame_number;
@@ -283,6 +284,7 @@ module tb;
     m_latcomp       = 0;
     m_codes         = CODES_STD;
     m_pending_valid = 1'b0;
+    m_restart       = 1'b1;
     m_frame_open    = 1'b0;
     m_run_valid     = 1'b0;
   endfunction
@@ -391,7 +393,9 @@ module tb;
     end
     if (m_pending_valid && !sched_cfg.exists(w + 4)) begin
       bit [79:0] stamp = base - {48'd0, m_pending[`ISL_PCFG_LATCOMP]};
-      if (stamp[79:16] >= m_pending[`ISL_PCFG_KEY]) begin
+      // The first word after a reset is adopted whatever its key
+      if (m_restart || stamp[79:16] >= m_pending[`ISL_PCFG_KEY]) begin
+        m_restart = 1'b0;
         m_enable  = m_pending[`ISL_PCFG_ENABLE];
         m_preempt = m_pending[`ISL_PCFG_PREEMPT];
         m_max_len = m_pending[`ISL_PCFG_MAX_LEN];
@@ -1211,9 +1215,12 @@ module tb;
       mpacket(h, q, 1'b0);
       run(1'b1);
       port_reset(3 + i);
-      // Configuration and an mPacket in the first cycle after reset
-      sched_cfg[0] = 1'b1;
-      sched_cfg_word[0] = make_cfg(1, 1, 9216, 32'h0000_8000, codes, 0);
+      // Configuration and an mPacket in the first cycle after reset. The
+      // word comes in the first or second cycle, and every other one carries
+      // a key far ahead of the restarted port time.
+      sched_cfg[i%2] = 1'b1;
+      sched_cfg_word[i%2] = make_cfg(1, 1, 9216, 32'h0000_8000, codes,
+                                     (i % 2 == 0) ? 64'd0 : 64'hFFFF_0000_0000_0000);
       express(64 + i, i % 2 ? 0 : 3);
       idles(9);
       header(2, 0, 0, h);
