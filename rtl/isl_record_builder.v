@@ -100,11 +100,11 @@ module isl_record_builder #(
   // A first-octet time far ahead of core time comes from a port time that has
   // not been acquired since a core reset. It is replaced by core time and the
   // record is marked time-unlocked, so it cannot stall the record lane.
-  reg [`ISL_NS_W-1:0] future_bound_reg;
-  reg                 future_hi_gt_reg;
-  reg                 future_hi_eq_reg;
-  reg                 future_lo_gt_reg;
-  wire                in_future;
+  reg  [`ISL_NS_W-1:0] future_bound_reg;
+  reg                  future_hi_gt_reg;
+  reg                  future_hi_eq_reg;
+  reg                  future_lo_gt_reg;
+  wire                 in_future;
 
   always @(posedge clk) begin
     future_bound_reg <= core_time[TW-1:FRAC_W] + `ISL_BLD_FUTURE_NS;
@@ -114,6 +114,23 @@ module isl_record_builder #(
   end
 
   assign in_future = future_hi_gt_reg || (future_hi_eq_reg && future_lo_gt_reg);
+
+  // A first-octet time below the previous START of the port comes from a port
+  // time that restarted after a port reset. It is replaced by core time in the
+  // same way, which keeps the port's descriptors in non-decreasing time.
+  reg  [`ISL_NS_W-1:0] last_start_ns_reg;
+  reg                  past_hi_lt_reg;
+  reg                  past_hi_eq_reg;
+  reg                  past_lo_lt_reg;
+  wire                 in_past;
+
+  always @(posedge clk) begin
+    past_hi_lt_reg <= entry_ns[63:32] < last_start_ns_reg[63:32];
+    past_hi_eq_reg <= entry_ns[63:32] == last_start_ns_reg[63:32];
+    past_lo_lt_reg <= entry_ns[31:0] < last_start_ns_reg[31:0];
+  end
+
+  assign in_past = past_hi_lt_reg || (past_hi_eq_reg && past_lo_lt_reg);
 
   always @(posedge clk) begin
     in_entry_reg        <= s_rx_entry;
@@ -158,7 +175,15 @@ module isl_record_builder #(
   assign data_nbytes = in_ctrl[`ISL_RXD_NBYTES];
   assign data_last   = in_ctrl[`ISL_RXD_LAST];
   assign in_frac     = in_ctrl[`ISL_RXS_FRAC];
-  assign in_time     = in_future ? core_time : {in_payload, in_frac};
+  assign in_time     = (in_future || in_past) ? core_time : {in_payload, in_frac};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_start_ns_reg <= {`ISL_NS_W{1'b0}};
+    end else if (is_start) begin
+      last_start_ns_reg <= in_time[TW-1:FRAC_W];
+    end
+  end
 
   // =========================================================================
   // Record state
@@ -416,7 +441,7 @@ module isl_record_builder #(
       seq_count_next = seq_count_reg + 1'b1;
       rec_seq_next   = seq_count_reg;
       rec_time_next  = in_time;
-      rec_ctrl_next  = {in_ctrl[26], in_ctrl[25] | in_future, in_ctrl[24:16]};
+      rec_ctrl_next  = {in_ctrl[26], in_ctrl[25] | in_future | in_past, in_ctrl[24:16]};
       snap_left_next = snap_use;
       caplen_next    = {LEN_W{1'b0}};
       wirelen_next   = {LEN_W{1'b0}};
@@ -568,8 +593,8 @@ module isl_record_builder #(
           in_ctrl[`ISL_RXL_OS_DATA],
           6'd0,
           in_ctrl[`ISL_RXL_KIND],
-          in_payload,
-          in_ctrl[`ISL_RXL_FRAC],
+          in_time[TW-1:FRAC_W],
+          in_time[FRAC_W-1:0],
           26'd0,
           PORT_ID,
           `ISL_REC_LINE,

@@ -130,6 +130,11 @@ module tb;
   bit md_open, md_keep;
   int md_start, md_head, md_tail;
   logic [79:0] md_rec_time;
+  logic [63:0] md_last_start_ns;
+  logic [79:0] md_core_d1;
+  logic [79:0] md_core_d2;
+  int          replaced_ahead = 0;
+  int          replaced_behind = 0;
   logic [10:0] md_rec_ctrl;
   logic [31:0] md_rec_seq, md_seq_count;
   int md_snap_left, md_caplen, md_wirelen;
@@ -182,6 +187,7 @@ module tb;
     md_head          = 0;
     md_tail          = 0;
     md_seq_count     = 0;
+    md_last_start_ns = 0;
     md_idle          = 0;
     md_cfg_pending   = 1;
     md_cfg_key       = 0;
@@ -246,6 +252,8 @@ module tb;
     bit code_err, giant, runt;
     int settle_now;
     bit dropped_end;
+    bit ahead;
+    bit behind;
 
     p2_next     = 0;
     dropped_end = 0;
@@ -267,6 +275,12 @@ module tb;
     giant     = ctrl[8];
     runt      = ctrl[9];
 
+    // A time more than 1,024 ns ahead of the core time two cycles back, or
+    // below the previous START, is replaced by core time, and a START is then
+    // marked unlocked
+    ahead  = payload > md_core_d2[79:16] + 64'd1024;
+    behind = payload < md_last_start_ns;
+
     if (is_start) begin
       bit adopt;
       adopt = md_cfg_pending && !md_in_stale && payload >= md_cfg_key;
@@ -280,6 +294,13 @@ module tb;
       md_seq_count = md_seq_count + 1;
       md_rec_time  = {payload, ctrl[15:0]};
       md_rec_ctrl  = ctrl[26:16];
+      if (ahead || behind) begin
+        md_rec_time    = core_time;
+        md_rec_ctrl[9] = 1'b1;
+        if (ahead) replaced_ahead++;
+        else replaced_behind++;
+      end
+      md_last_start_ns = md_rec_time[79:16];
       md_snap_left = snap_clamp(md_snap);
       md_caplen    = 0;
       md_wirelen   = 0;
@@ -385,7 +406,7 @@ module tb;
     end
 
     if (is_line) begin
-      logic [79:0] line_time = {payload, ctrl[15:0]};
+      logic [79:0] line_time = (ahead || behind) ? core_time : {payload, ctrl[15:0]};
       if (!md_mk_pending && !desc_full && room >= 8) begin
         record_t rec = header_record(line_time, md_head, 4);
         rec.words[0] = {line_time[15:0], 26'd0, 2'(PORT), `ISL_REC_LINE, 16'd32};
@@ -436,6 +457,8 @@ module tb;
       record_t p2_rec;
 
       model_cycle(p2_next, p2_rec);
+      md_core_d2 = md_core_d1;
+      md_core_d1 = core_time;
 
       if (md_p2_valid) begin
         exp_q.push_back(md_p2_rec);
@@ -634,14 +657,15 @@ module tb;
     return {`ISL_RXT_START, ns, ctrl};
   endfunction
 
-  task automatic send_mpacket(input int length, input int gap_max, input int cut);
+  task automatic send_mpacket(input int length, input int gap_max, input int cut,
+                             input longint skew = 0);
     logic [2:0] kind = $urandom_range(0, 5);
     int         entries = (length == 0) ? 1 : (length + 7) / 8;
     bit         empty_last = (length > 0 && length % 8 == 0 && $urandom_range(0, 7) == 0);
     int         total_entries;
     now_ns = now_ns + $urandom_range(1, 40);
     send(start_entry(
-         now_ns,
+         now_ns + skew,
          $urandom(),
          kind,
          $urandom(),
@@ -850,6 +874,20 @@ module tb;
       drain();
     end
 
+    // Port time ahead of the core and behind the previous START, as after
+    // a core reset or a port reset alone
+    for (int n = 0; n < 20; n++) begin
+      send_mpacket(random_length(), 1, -1);
+      send_mpacket(random_length(), 1, -1,
+                   longint'(core_time[79:16]) - longint'(now_ns) + 1100 + $urandom_range(0, 100000));
+      idle($urandom_range(0, 3));
+      send_mpacket(random_length(), 1, -1, -longint'($urandom_range(1, 100000)));
+      traffic(2, 1);
+    end
+    now_ns = core_time[79:16] + 64'd2000;
+    traffic(20, 1);
+    drain();
+
     // Mixed load with everything at once
     slow_reader = 1;
     apply_config(256, 1, 8'hFF, 0);
@@ -867,11 +905,13 @@ module tb;
     $display(
         "RESULT record_builder: drops at START %0d, at the end %0d, line events %0d, saturated spans %0d",
         drops_at_start, drops_at_end, drops_of_lines, saturated_spans);
+    $display("RESULT record_builder: first-octet times replaced, ahead %0d, behind %0d",
+             replaced_ahead, replaced_behind);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     if (checked_records < MIN_RECORDS || checked_words < MIN_WORDS || checked_markers < 5 ||
             line_records == 0 || trunc_records == 0 || total_drops < MIN_DROPS ||
             total_filtered == 0 || resets_done < 4 || drops_at_end == 0 || drops_of_lines == 0 ||
-            saturated_spans == 0)
+            saturated_spans == 0 || replaced_ahead < 20 || replaced_behind < 20)
       $fatal(1, "TEST FAILED: too few checks");
     $display("TEST PASSED");
     $finish;
