@@ -165,8 +165,13 @@ module isl_dma_checker (
   // -------------------------------------------------------------------------
   // Reset
   // -------------------------------------------------------------------------
+  // The first edge has no earlier sample, so $past there gives the start
+  // value, which a random start state makes a false reset cycle.
+  logic past_valid = 1'b0;
+  always @(posedge clk) past_valid <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !$past(
+  assert property (@(posedge clk) past_valid && !$past(
       rst_n
   ) && !$isunknown(
       $past(rst_n)
