@@ -88,22 +88,29 @@ ordered sets starts, between mPackets.
 ----------------------
 
 ``isl_bus_sync`` carries the port's configuration word (``ISL_PCFG_*`` fields)
-to the receive domain. ``cfg_valid`` pulses once for every new word, and once
-more after every reset of the receive domain, with the newest word. The receiver
-holds the word as pending, and adopts it for the first mPacket whose first-octet
-time in ns is at or above the word's key field. A port whose enable bit is clear
-writes no entry.
+to the receive domain. ``cfg_valid`` pulses once for every new word. After a
+reset of the receive domain alone it pulses in the second cycle after the reset
+ends with the last word delivered before it, and once more with the newest word
+when the handshake has completed. A core reset clears the kept word, so after
+it only the handshake delivers. The receiver holds the word as pending, and
+adopts it for the first mPacket whose first-octet time in ns is at or above the
+word's key field. The first word after a reset of the receive domain is adopted
+by the next mPacket whatever its key. A port whose enable bit is clear writes no
+entry.
 
 3.3 Receive FIFO
 ----------------
 
-``isl_async_fifo`` takes both resets. ``wr_open`` is high while the write side
-accepts entries. It is low during either reset and its flush handshake, and the
-receiver then discards its input and resumes at the next ``/S/``.
-``m_src_reset`` is high on the read side from the moment the write side's reset
-is seen until the flush has completed. The record builder closes an open record
-as truncated when it sees it. ``wr_overflow`` pulses for an entry that found the
-FIFO full, which the rates never allow.
+``isl_async_fifo`` takes both resets. Each reset reaches the other side through
+a reset synchronizer, so either reset zeroes the pointers of both sides before
+either side leaves reset, and no flush handshake is needed.
+``wr_open`` is high while the write side accepts entries. It is low while the
+write side is in reset, which lasts three write clock edges past the end of a
+core reset, and the receiver then discards its input and resumes at the next
+``/S/``. ``m_src_reset`` is high while the read side is in reset, which lasts
+three core clock edges past the end of a receive reset. The record builder
+closes an open record as truncated when it sees it. ``wr_overflow`` pulses for
+an entry that found the FIFO full, which the rates never allow.
 
 3.4 Servo crossing
 ------------------
@@ -112,7 +119,12 @@ FIFO full, which the rates never allow.
 ``srv_mark`` at each sample instant and holds ``srv_stamp``, the port time of
 that instant, until the next. ``isl_time_base`` answers with a correction word
 ``srv_corr_data``, held stable when ``srv_corr_toggle`` changes. The layout of
-the correction word belongs to the time base.
+the correction word belongs to the time base. Both words cross without
+synchronizers because each changes only in the cycle its toggle changes and then
+holds far longer (at least 32 receive cycles for a stamp and 12 core cycles
+for a correction) than the other side takes to synchronize the toggle and register the
+word (at most four of its cycles), so the word is settled whenever it is
+sampled.
 
 4 Core capture path
 ===================
@@ -208,8 +220,8 @@ record after the restart is the drop marker, at the start of a new buffer.
 5 Wrappers
 ==========
 
-The following table lists the wrapper modules. Synchronizer flops, RAM arrays and
-reset synchronizers appear nowhere else in the RTL.
+The following table lists the wrapper modules. Synchronizer flops, RAM arrays,
+reset synchronizers and clock inverters appear nowhere else in the RTL.
 
 ==================  ==========================================================
 Module              Ports and behaviour
@@ -219,6 +231,9 @@ Module              Ports and behaviour
 ``isl_reset_sync``  ``clk``, ``rst_in_n`` (asynchronous), ``rst_out_n``;
                     asserts at once and releases after three clock edges
 ``isl_bus_sync``    see 3.2; parameter ``WIDTH``
+``isl_clock_inv``   ``clk_in``, ``clk_out``; the inverted clock, a cell that
+                    clock-tree synthesis treats as a clock cell (used by the
+                    servo's falling-edge synchronizer)
 ``isl_async_fifo``  see 3.3; parameters ``WIDTH`` and ``ADDR_W``
 ``isl_ram_sp``      ``clk``, ``en``, ``we``, ``addr``, ``wdata``, ``rdata``;
                     parameters ``DEPTH``, ``WIDTH``, ``ADDR_W``; read data in
