@@ -1,0 +1,18 @@
+# =============================================================================
+# integ.mk : whole-design integration tests
+# =============================================================================
+
+INTEG_NAMES := $(sort $(patsubst dv/integ/%/files.f,%,$(wildcard dv/integ/*/files.f)))
+INTEG_TESTS := $(addprefix test-integ-,$(INTEG_NAMES))
+
+.PHONY: test-integ
+
+test-integ: $(INTEG_TESTS)
+
+test-integ-%:
+	@seeds="$$(cat dv/integ/$*/seeds 2>/dev/null || echo $(SEEDS))"; \
+	flags="$$(cat dv/integ/$*/sim_flags 2>/dev/null)"; \
+	for s in $$seeds; do \
+	    $(SIM_RUN) $(BUILD)/integ/$* $$s dv/integ/$*/files.f tb \
+	        $(wildcard dv/integ/$*/*.c) -- $$flags || exit 1; \
+	done
