@@ -58,626 +58,622 @@ module isl_capture_packer (
     output wire [  `ISL_PK_CNT_N*`ISL_CNT_W-1:0] counters
 );
 
-    // =========================================================================
-    // Widths
-    // =========================================================================
-    localparam TW = `ISL_TIME_W;
-    localparam HW = TW / 2;
-    localparam NSW = `ISL_NS_W;
-    localparam FW = `ISL_FRAC_W;
-    localparam EW = `ISL_EPOCH_W;
-    localparam LENW = `ISL_REC_LEN_W;
-    localparam PW = `ISL_STG_PTR_W;
-    localparam POSW = PW + 3;
-    localparam USEW = 18;
-    localparam CW = `ISL_CNT_W;
-    localparam OW = `ISL_PKOP_W;
-    localparam DW = OW - `ISL_PKOP_DATA_LSB;
-    localparam WORD = 64;
-    localparam NB = `ISL_PK_OPEN_BUFS;
-    localparam NBAW = `ISL_PK_OPEN_BUFS_AW;
-    localparam NBRW = 16;
-    localparam NBOW = 21;
-    localparam NBEW = NBRW + NBOW + NSW;
+  // =========================================================================
+  // Widths
+  // =========================================================================
+  localparam TW = `ISL_TIME_W;
+  localparam HW = TW / 2;
+  localparam NSW = `ISL_NS_W;
+  localparam FW = `ISL_FRAC_W;
+  localparam EW = `ISL_EPOCH_W;
+  localparam LENW = `ISL_REC_LEN_W;
+  localparam PW = `ISL_STG_PTR_W;
+  localparam POSW = PW + 3;
+  localparam USEW = 18;
+  localparam CW = `ISL_CNT_W;
+  localparam OW = `ISL_PKOP_W;
+  localparam DW = OW - `ISL_PKOP_DATA_LSB;
+  localparam WORD = 64;
+  localparam NB = `ISL_PK_OPEN_BUFS;
+  localparam NBAW = `ISL_PK_OPEN_BUFS_AW;
+  localparam NBRW = 16;
+  localparam NBOW = 21;
+  localparam NBEW = NBRW + NBOW + NSW;
 
-    localparam [LENW-1:0] MARKER_WORDS = `ISL_PK_MARKER_WORDS;
+  localparam [LENW-1:0] MARKER_WORDS = `ISL_PK_MARKER_WORDS;
 
-    // Planner actions
-    localparam [2:0] ACT_NONE = 3'd0;
-    localparam [2:0] ACT_PAD = 3'd1;
-    localparam [2:0] ACT_CLOSE = 3'd2;
-    localparam [2:0] ACT_MARKER = 3'd3;
-    localparam [2:0] ACT_PLACE = 3'd4;
-    localparam [2:0] ACT_DROP = 3'd5;
+  // Planner actions
+  localparam [2:0] ACT_NONE = 3'd0;
+  localparam [2:0] ACT_PAD = 3'd1;
+  localparam [2:0] ACT_CLOSE = 3'd2;
+  localparam [2:0] ACT_MARKER = 3'd3;
+  localparam [2:0] ACT_PLACE = 3'd4;
+  localparam [2:0] ACT_DROP = 3'd5;
 
-    // =========================================================================
-    // Intake and linear time
-    // =========================================================================
-    // The offset is taken as each item enters, so items behind a STEP item in
-    // this pipeline already carry the new epoch and offset.
-    reg  [  EW-1:0] epoch_reg;
-    reg  [  TW-1:0] offset_reg;
-    reg             step_ack_reg;
+  // =========================================================================
+  // Intake and linear time
+  // =========================================================================
+  // The offset is taken as each item enters, so items behind a STEP item in
+  // this pipeline already carry the new epoch and offset.
+  reg  [  EW-1:0] epoch_reg;
+  reg  [  TW-1:0] offset_reg;
+  reg             step_ack_reg;
 
-    reg             a_valid_reg;
-    reg  [     1:0] a_kind_reg;
-    reg  [     1:0] a_port_reg;
-    reg  [  TW-1:0] a_time_reg;
-    reg  [    11:0] a_addr_reg;
-    reg  [LENW-1:0] a_len_reg;
-    reg             a_late_reg;
-    reg  [  EW-1:0] a_epoch_reg;
-    reg  [  TW-1:0] a_offset_reg;
-    reg  [  TW-1:0] a_old_reg;
+  reg             a_valid_reg;
+  reg  [     1:0] a_kind_reg;
+  reg  [     1:0] a_port_reg;
+  reg  [  TW-1:0] a_time_reg;
+  reg  [    11:0] a_addr_reg;
+  reg  [LENW-1:0] a_len_reg;
+  reg             a_late_reg;
+  reg  [  EW-1:0] a_epoch_reg;
+  reg  [  TW-1:0] a_offset_reg;
+  reg  [  TW-1:0] a_old_reg;
 
-    reg             b_valid_reg;
-    reg  [     1:0] b_kind_reg;
-    reg  [     1:0] b_port_reg;
-    reg  [  HW-1:0] b_time_hi_reg;
-    reg  [    11:0] b_addr_reg;
-    reg  [LENW-1:0] b_len_reg;
-    reg             b_late_reg;
-    reg  [  EW-1:0] b_epoch_reg;
-    reg  [  HW-1:0] b_offset_hi_reg;
-    reg  [  HW-1:0] b_old_hi_reg;
-    reg  [    HW:0] b_sum_lo_reg;
-    reg  [    HW:0] b_diff_lo_reg;
+  reg             b_valid_reg;
+  reg  [     1:0] b_kind_reg;
+  reg  [     1:0] b_port_reg;
+  reg  [  HW-1:0] b_time_hi_reg;
+  reg  [    11:0] b_addr_reg;
+  reg  [LENW-1:0] b_len_reg;
+  reg             b_late_reg;
+  reg  [  EW-1:0] b_epoch_reg;
+  reg  [  HW-1:0] b_offset_hi_reg;
+  reg  [  HW-1:0] b_old_hi_reg;
+  reg  [    HW:0] b_sum_lo_reg;
+  reg  [    HW:0] b_diff_lo_reg;
 
-    reg             c_valid_reg;
-    reg  [     1:0] c_kind_reg;
-    reg  [     1:0] c_port_reg;
-    reg  [    11:0] c_addr_reg;
-    reg  [LENW-1:0] c_len_reg;
-    reg             c_late_reg;
-    reg  [  EW-1:0] c_epoch_reg;
-    reg  [  TW-1:0] c_linear_reg;
-    reg  [ NSW-1:0] c_delta_reg;
+  reg             c_valid_reg;
+  reg  [     1:0] c_kind_reg;
+  reg  [     1:0] c_port_reg;
+  reg  [    11:0] c_addr_reg;
+  reg  [LENW-1:0] c_len_reg;
+  reg             c_late_reg;
+  reg  [  EW-1:0] c_epoch_reg;
+  reg  [  TW-1:0] c_linear_reg;
+  reg  [ NSW-1:0] c_delta_reg;
 
-    wire            c_take;
-    wire            c_load = b_valid_reg && (!c_valid_reg || c_take);
-    wire            b_load = a_valid_reg && (!b_valid_reg || c_load);
-    wire            a_load = s_item_valid && s_item_ready;
-    wire            step_take = a_load && (s_item_kind == `ISL_ITEM_STEP);
+  wire            c_take;
+  wire            c_load = b_valid_reg && (!c_valid_reg || c_take);
+  wire            b_load = a_valid_reg && (!b_valid_reg || c_load);
+  wire            a_load = s_item_valid && s_item_ready;
+  wire            step_take = a_load && (s_item_kind == `ISL_ITEM_STEP);
 
-    assign s_item_ready = rst_n && (!a_valid_reg || b_load);
-    assign step_ack     = step_ack_reg;
+  assign s_item_ready = rst_n && (!a_valid_reg || b_load);
+  assign step_ack     = step_ack_reg;
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            epoch_reg    <= {EW{1'b0}};
-            offset_reg   <= {TW{1'b0}};
-            step_ack_reg <= 1'b0;
-            a_valid_reg  <= 1'b0;
-            b_valid_reg  <= 1'b0;
-            c_valid_reg  <= 1'b0;
-        end else begin
-            step_ack_reg <= step_take;
-            if (step_take) begin
-                epoch_reg  <= step_epoch;
-                offset_reg <= step_offset;
-            end
-            if (a_load) begin
-                a_valid_reg <= 1'b1;
-            end else if (b_load) begin
-                a_valid_reg <= 1'b0;
-            end
-            if (b_load) begin
-                b_valid_reg <= 1'b1;
-            end else if (c_load) begin
-                b_valid_reg <= 1'b0;
-            end
-            if (c_load) begin
-                c_valid_reg <= 1'b1;
-            end else if (c_take) begin
-                c_valid_reg <= 1'b0;
-            end
-        end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_reg    <= {EW{1'b0}};
+      offset_reg   <= {TW{1'b0}};
+      step_ack_reg <= 1'b0;
+      a_valid_reg  <= 1'b0;
+      b_valid_reg  <= 1'b0;
+      c_valid_reg  <= 1'b0;
+    end else begin
+      step_ack_reg <= step_take;
+      if (step_take) begin
+        epoch_reg  <= step_epoch;
+        offset_reg <= step_offset;
+      end
+      if (a_load) begin
+        a_valid_reg <= 1'b1;
+      end else if (b_load) begin
+        a_valid_reg <= 1'b0;
+      end
+      if (b_load) begin
+        b_valid_reg <= 1'b1;
+      end else if (c_load) begin
+        b_valid_reg <= 1'b0;
+      end
+      if (c_load) begin
+        c_valid_reg <= 1'b1;
+      end else if (c_take) begin
+        c_valid_reg <= 1'b0;
+      end
     end
+  end
 
-    always @(posedge clk) begin
-        if (a_load) begin
-            a_kind_reg   <= s_item_kind;
-            a_port_reg   <= s_item_port;
-            a_time_reg   <= s_item_time;
-            a_addr_reg   <= s_item_addr;
-            a_len_reg    <= s_item_len;
-            a_late_reg   <= s_item_late;
-            a_epoch_reg  <= step_take ? step_epoch : epoch_reg;
-            a_offset_reg <= step_take ? step_offset : offset_reg;
-            a_old_reg    <= offset_reg;
-        end
-        if (b_load) begin
-            b_kind_reg      <= a_kind_reg;
-            b_port_reg      <= a_port_reg;
-            b_time_hi_reg   <= a_time_reg[TW-1:HW];
-            b_addr_reg      <= a_addr_reg;
-            b_len_reg       <= a_len_reg;
-            b_late_reg      <= a_late_reg;
-            b_epoch_reg     <= a_epoch_reg;
-            b_offset_hi_reg <= a_offset_reg[TW-1:HW];
-            b_old_hi_reg    <= a_old_reg[TW-1:HW];
-            b_sum_lo_reg    <= {1'b0, a_time_reg[HW-1:0]} + {1'b0, a_offset_reg[HW-1:0]};
-            b_diff_lo_reg   <= {1'b0, a_offset_reg[HW-1:0]} - {1'b0, a_old_reg[HW-1:0]};
-        end
-        if (c_load) begin
-            c_kind_reg <= b_kind_reg;
-            c_port_reg <= b_port_reg;
-            c_addr_reg <= b_addr_reg;
-            c_len_reg <= b_len_reg;
-            c_late_reg <= b_late_reg;
-            c_epoch_reg <= b_epoch_reg;
-            c_linear_reg <= {
-                b_time_hi_reg + b_offset_hi_reg + {{(HW - 1) {1'b0}}, b_sum_lo_reg[HW]},
-                b_sum_lo_reg[HW-1:0]
-            };
-            c_delta_reg <= {
-                b_offset_hi_reg - b_old_hi_reg - {{(HW - 1) {1'b0}}, b_diff_lo_reg[HW]},
-                b_diff_lo_reg[HW-1:FW]
-            };
-        end
+  always @(posedge clk) begin
+    if (a_load) begin
+      a_kind_reg   <= s_item_kind;
+      a_port_reg   <= s_item_port;
+      a_time_reg   <= s_item_time;
+      a_addr_reg   <= s_item_addr;
+      a_len_reg    <= s_item_len;
+      a_late_reg   <= s_item_late;
+      a_epoch_reg  <= step_take ? step_epoch : epoch_reg;
+      a_offset_reg <= step_take ? step_offset : offset_reg;
+      a_old_reg    <= offset_reg;
     end
+    if (b_load) begin
+      b_kind_reg      <= a_kind_reg;
+      b_port_reg      <= a_port_reg;
+      b_time_hi_reg   <= a_time_reg[TW-1:HW];
+      b_addr_reg      <= a_addr_reg;
+      b_len_reg       <= a_len_reg;
+      b_late_reg      <= a_late_reg;
+      b_epoch_reg     <= a_epoch_reg;
+      b_offset_hi_reg <= a_offset_reg[TW-1:HW];
+      b_old_hi_reg    <= a_old_reg[TW-1:HW];
+      b_sum_lo_reg    <= {1'b0, a_time_reg[HW-1:0]} + {1'b0, a_offset_reg[HW-1:0]};
+      b_diff_lo_reg   <= {1'b0, a_offset_reg[HW-1:0]} - {1'b0, a_old_reg[HW-1:0]};
+    end
+    if (c_load) begin
+      c_kind_reg <= b_kind_reg;
+      c_port_reg <= b_port_reg;
+      c_addr_reg <= b_addr_reg;
+      c_len_reg <= b_len_reg;
+      c_late_reg <= b_late_reg;
+      c_epoch_reg <= b_epoch_reg;
+      c_linear_reg <= {
+        b_time_hi_reg + b_offset_hi_reg + {{(HW - 1) {1'b0}}, b_sum_lo_reg[HW]},
+        b_sum_lo_reg[HW-1:0]
+      };
+      c_delta_reg <= {
+        b_offset_hi_reg - b_old_hi_reg - {{(HW - 1) {1'b0}}, b_diff_lo_reg[HW]},
+        b_diff_lo_reg[HW-1:FW]
+      };
+    end
+  end
 
-    // =========================================================================
-    // Planner state
-    // =========================================================================
-    reg [POSW-1:0] pos_reg;
-    reg [USEW-1:0] used_reg;
-    reg [CW-1:0] buf_records_reg;
-    reg [NBOW-1:0] buf_octets_reg;
-    reg [NSW-1:0] buf_first_reg;
-    reg [NSW-1:0] buf_last_reg;
-    reg [CW-1:0] timer_reg;
-    reg timer_expired_reg;
-    reg [NSW-1:0] last_placed_reg;
-    reg err_reg;
-    reg stop_close_reg;
-    reg [PW-1:0] free_reg;
+  // =========================================================================
+  // Planner state
+  // =========================================================================
+  reg [POSW-1:0] pos_reg;
+  reg [USEW-1:0] used_reg;
+  reg [CW-1:0] buf_records_reg;
+  reg [NBOW-1:0] buf_octets_reg;
+  reg [NSW-1:0] buf_first_reg;
+  reg [NSW-1:0] buf_last_reg;
+  reg [CW-1:0] timer_reg;
+  reg timer_expired_reg;
+  reg [NSW-1:0] last_placed_reg;
+  reg err_reg;
+  reg stop_close_reg;
+  reg [PW-1:0] free_reg;
 
-    reg [CW-1:0] mk_count_reg;
-    reg [CW-1:0] mk_octets_reg;
-    reg [NSW-1:0] mk_first_reg;
-    reg [TW-1:0] mk_last_reg;
-    reg [EW-1:0] mk_epoch_reg;
-    reg [3:0] mk_source_reg;
+  reg [CW-1:0] mk_count_reg;
+  reg [CW-1:0] mk_octets_reg;
+  reg [NSW-1:0] mk_first_reg;
+  reg [TW-1:0] mk_last_reg;
+  reg [EW-1:0] mk_epoch_reg;
+  reg [3:0] mk_source_reg;
 
-    reg [NBRW+NBOW-1:0] nb_count_mem[0:NB-1];
-    reg [NSW-1:0] nb_first_mem[0:NB-1];
-    reg [NBAW:0] nb_wr_reg;
-    reg [NBAW:0] nb_rd_reg;
-    reg [CW-1:0] out_records_reg;
-    reg [CW-1:0] out_octets_reg;
+  reg [NBRW+NBOW-1:0] nb_count_mem[0:NB-1];
+  reg [NSW-1:0] nb_first_mem[0:NB-1];
+  reg [NBAW:0] nb_wr_reg;
+  reg [NBAW:0] nb_rd_reg;
+  reg [CW-1:0] out_records_reg;
+  reg [CW-1:0] out_octets_reg;
 
-    reg [CW-1:0] cnt_records_reg;
-    reg [CW-1:0] cnt_drops_reg;
-    reg [CW-1:0] cnt_drop_octets_reg;
-    reg [CW-1:0] cnt_markers_reg;
+  reg [CW-1:0] cnt_records_reg;
+  reg [CW-1:0] cnt_drops_reg;
+  reg [CW-1:0] cnt_drop_octets_reg;
+  reg [CW-1:0] cnt_markers_reg;
 
-    wire op_ready;
-    wire copier_idle;
-    wire close_pending;
-    wire [PW-1:0] commit_ptr;
+  wire op_ready;
+  wire copier_idle;
+  wire close_pending;
+  wire [PW-1:0] commit_ptr;
 
-    // =========================================================================
-    // Planner decision
-    // =========================================================================
-    wire [USEW-1:0] capacity = {cfg_buf_size, 9'd0};
-    wire open = (used_reg != {USEW{1'b0}});
-    wire run = cfg_capture_en && dma_running && !err_reg;
-    wire mk_pending = (mk_count_reg != {CW{1'b0}});
-    wire mk_at_start = mk_pending && (mk_source_reg != `ISL_DROP_STAGING);
-    wire item_step = (c_kind_reg == `ISL_ITEM_STEP);
-    wire [LENW-1:0] item_words = item_step ? MARKER_WORDS : c_len_reg;
-    wire [13:0] item_octets = {item_words, 3'd0};
-    wire [PW-1:0] alloc_line = pos_reg[POSW-1:3] + {{(PW - 1) {1'b0}}, (pos_reg[2:0] != 3'd0)};
-    wire [PW-1:0] lines_used = alloc_line - free_reg;
-    // One line stays free for a drop marker, and the limit of 4,095 lines keeps
-    // the row being written clear of a line from the previous lap not yet freed.
-    wire [      PW:0]     lines_after = {1'b0, lines_used} + {5'd0, item_words[LENW-1:3]}
+  // =========================================================================
+  // Planner decision
+  // =========================================================================
+  wire [USEW-1:0] capacity = {cfg_buf_size, 9'd0};
+  wire open = (used_reg != {USEW{1'b0}});
+  wire run = cfg_capture_en && dma_running && !err_reg;
+  wire mk_pending = (mk_count_reg != {CW{1'b0}});
+  wire mk_at_start = mk_pending && (mk_source_reg != `ISL_DROP_STAGING);
+  wire item_step = (c_kind_reg == `ISL_ITEM_STEP);
+  wire [LENW-1:0] item_words = item_step ? MARKER_WORDS : c_len_reg;
+  wire [13:0] item_octets = {item_words, 3'd0};
+  wire [PW-1:0] alloc_line = pos_reg[POSW-1:3] + {{(PW - 1) {1'b0}}, (pos_reg[2:0] != 3'd0)};
+  wire [PW-1:0] lines_used = alloc_line - free_reg;
+  // One line stays free for a drop marker, and the limit of 4,095 lines keeps
+  // the row being written clear of a line from the previous lap not yet freed.
+  wire [      PW:0]     lines_after = {1'b0, lines_used} + {5'd0, item_words[LENW-1:3]}
                                         + {{PW{1'b0}}, (item_words[2:0] != 3'd0)}
                                         + (mk_pending ? 14'd2 : 14'd1);
-    wire staging_fit = (lines_after <= `ISL_PK_STG_LIMIT);
-    wire too_big = ({{(USEW - LENW) {1'b0}}, item_words} > capacity);
-    wire [USEW-1:0] used_item = used_reg + {{(USEW - LENW) {1'b0}}, item_words};
-    wire [USEW-1:0] used_marker = used_reg + {{(USEW - LENW) {1'b0}}, MARKER_WORDS};
-    wire pad_needed = (pos_reg[2:0] != 3'd0);
-    wire [2:0] pad_words = 3'd0 - pos_reg[2:0];
-    wire                  nb_full = (nb_wr_reg[NBAW] != nb_rd_reg[NBAW])
+  wire staging_fit = (lines_after <= `ISL_PK_STG_LIMIT);
+  wire too_big = ({{(USEW - LENW) {1'b0}}, item_words} > capacity);
+  wire [USEW-1:0] used_item = used_reg + {{(USEW - LENW) {1'b0}}, item_words};
+  wire [USEW-1:0] used_marker = used_reg + {{(USEW - LENW) {1'b0}}, MARKER_WORDS};
+  wire pad_needed = (pos_reg[2:0] != 3'd0);
+  wire [2:0] pad_words = 3'd0 - pos_reg[2:0];
+  wire                  nb_full = (nb_wr_reg[NBAW] != nb_rd_reg[NBAW])
                                     && (nb_wr_reg[NBAW-1:0] == nb_rd_reg[NBAW-1:0]);
-    wire nb_empty = (nb_wr_reg == nb_rd_reg);
-    wire [NBEW-1:0] nb_head = {
-        nb_count_mem[nb_rd_reg[NBAW-1:0]], nb_first_mem[nb_rd_reg[NBAW-1:0]]
-    };
+  wire nb_empty = (nb_wr_reg == nb_rd_reg);
+  wire [NBEW-1:0] nb_head = {nb_count_mem[nb_rd_reg[NBAW-1:0]], nb_first_mem[nb_rd_reg[NBAW-1:0]]};
 
-    reg [2:0] action;
-    reg close_flag_timer;
-    reg close_flag_stop;
+  reg [2:0] action;
+  reg close_flag_timer;
+  reg close_flag_stop;
 
-    always @* begin
-        action           = ACT_NONE;
-        close_flag_timer = 1'b0;
-        close_flag_stop  = 1'b0;
-        if (err_reg) begin
-            if (c_valid_reg) begin
-                action = ACT_DROP;
-            end
-        end else if (!run) begin
-            if (open) begin
-                action          = pad_needed ? ACT_PAD : ACT_CLOSE;
-                close_flag_stop = 1'b1;
-            end else if (c_valid_reg) begin
-                action = ACT_DROP;
-            end
-        end else if (open && stop_close_reg) begin
-            action          = pad_needed ? ACT_PAD : ACT_CLOSE;
-            close_flag_stop = 1'b1;
-        end else if (open && (timer_expired_reg || used_reg == capacity)) begin
-            action           = pad_needed ? ACT_PAD : ACT_CLOSE;
-            close_flag_timer = timer_expired_reg;
-        end else if (mk_at_start && !open) begin
-            action = ACT_MARKER;
-        end else if (c_valid_reg) begin
-            if (too_big || !staging_fit) begin
-                action = ACT_DROP;
-            end else if (mk_pending && used_marker > capacity) begin
-                action = pad_needed ? ACT_PAD : ACT_CLOSE;
-            end else if (mk_pending) begin
-                action = ACT_MARKER;
-            end else if (used_item > capacity) begin
-                action = pad_needed ? ACT_PAD : ACT_CLOSE;
-            end else begin
-                action = ACT_PLACE;
-            end
-        end
+  always @* begin
+    action           = ACT_NONE;
+    close_flag_timer = 1'b0;
+    close_flag_stop  = 1'b0;
+    if (err_reg) begin
+      if (c_valid_reg) begin
+        action = ACT_DROP;
+      end
+    end else if (!run) begin
+      if (open) begin
+        action          = pad_needed ? ACT_PAD : ACT_CLOSE;
+        close_flag_stop = 1'b1;
+      end else if (c_valid_reg) begin
+        action = ACT_DROP;
+      end
+    end else if (open && stop_close_reg) begin
+      action          = pad_needed ? ACT_PAD : ACT_CLOSE;
+      close_flag_stop = 1'b1;
+    end else if (open && (timer_expired_reg || used_reg == capacity)) begin
+      action           = pad_needed ? ACT_PAD : ACT_CLOSE;
+      close_flag_timer = timer_expired_reg;
+    end else if (mk_at_start && !open) begin
+      action = ACT_MARKER;
+    end else if (c_valid_reg) begin
+      if (too_big || !staging_fit) begin
+        action = ACT_DROP;
+      end else if (mk_pending && used_marker > capacity) begin
+        action = pad_needed ? ACT_PAD : ACT_CLOSE;
+      end else if (mk_pending) begin
+        action = ACT_MARKER;
+      end else if (used_item > capacity) begin
+        action = pad_needed ? ACT_PAD : ACT_CLOSE;
+      end else begin
+        action = ACT_PLACE;
+      end
     end
+  end
 
-    // =========================================================================
-    // Operations
-    // =========================================================================
-    reg [WORD-1:0] word0;
-    reg [WORD-1:0] word1;
-    reg [WORD-1:0] word2;
-    reg [WORD-1:0] word3;
-    reg [  DW-1:0] op_payload;
-    reg [     1:0] op_kind;
-    reg [LENW-1:0] op_len;
-    reg            op_valid;
-    reg [ NSW-1:0] place_ns;
+  // =========================================================================
+  // Operations
+  // =========================================================================
+  reg [WORD-1:0] word0;
+  reg [WORD-1:0] word1;
+  reg [WORD-1:0] word2;
+  reg [WORD-1:0] word3;
+  reg [  DW-1:0] op_payload;
+  reg [     1:0] op_kind;
+  reg [LENW-1:0] op_len;
+  reg            op_valid;
+  reg [ NSW-1:0] place_ns;
 
-    always @* begin
-        word0      = {WORD{1'b0}};
-        word1      = {WORD{1'b0}};
-        word2      = {WORD{1'b0}};
-        word3      = {WORD{1'b0}};
-        op_payload = {DW{1'b0}};
-        op_kind    = `ISL_PKOP_SYNTH;
-        op_len     = MARKER_WORDS;
-        op_valid   = 1'b0;
-        place_ns   = c_linear_reg[TW-1:FW];
+  always @* begin
+    word0      = {WORD{1'b0}};
+    word1      = {WORD{1'b0}};
+    word2      = {WORD{1'b0}};
+    word3      = {WORD{1'b0}};
+    op_payload = {DW{1'b0}};
+    op_kind    = `ISL_PKOP_SYNTH;
+    op_len     = MARKER_WORDS;
+    op_valid   = 1'b0;
+    place_ns   = c_linear_reg[TW-1:FW];
 
-        case (action)
+    case (action)
+      ACT_PAD: begin
+        op_valid            = 1'b1;
+        op_len              = {{(LENW - 3) {1'b0}}, pad_words};
+        word0[`ISL_H0_LEN]  = {10'd0, pad_words, 3'd0};
+        word0[`ISL_H0_TYPE] = `ISL_REC_PAD;
+      end
+      ACT_CLOSE: begin
+        op_valid                      = !nb_full;
+        op_kind                       = `ISL_PKOP_CLOSE;
+        op_payload[`ISL_PKCL_LINES]   = used_reg[USEW-1:3];
+        op_payload[`ISL_PKCL_RECORDS] = buf_records_reg;
+        op_payload[`ISL_PKCL_FIRST]   = buf_first_reg;
+        op_payload[`ISL_PKCL_LAST]    = buf_last_reg;
+        op_payload[`ISL_PKCL_FLAGS]   = {2'b00, close_flag_stop, close_flag_timer};
+      end
+      ACT_MARKER: begin
+        op_valid              = 1'b1;
+        place_ns              = mk_last_reg[TW-1:FW];
+        word0[`ISL_H0_LEN]    = `ISL_PK_MARKER_OCTETS;
+        word0[`ISL_H0_TYPE]   = `ISL_REC_DROP;
+        word0[`ISL_H0_EPOCH]  = mk_epoch_reg;
+        word0[`ISL_H0_SOURCE] = mk_source_reg;
+        word0[`ISL_H0_FRAC]   = mk_last_reg[FW-1:0];
+        word1                 = mk_last_reg[TW-1:FW];
+        word2                 = {mk_octets_reg, mk_count_reg};
+        word3                 = mk_first_reg;
+      end
+      ACT_PLACE: begin
+        op_valid = 1'b1;
+        if (item_step) begin
+          word0[`ISL_H0_LEN]   = `ISL_PK_MARKER_OCTETS;
+          word0[`ISL_H0_TYPE]  = `ISL_REC_STEP;
+          word0[`ISL_H0_EPOCH] = c_epoch_reg;
+          word0[`ISL_H0_FRAC]  = c_linear_reg[FW-1:0];
+          word1                = c_linear_reg[TW-1:FW];
+          word2                = c_delta_reg;
+        end else begin
+          op_kind                     = `ISL_PKOP_COPY;
+          op_len                      = c_len_reg;
+          op_payload[`ISL_PKCP_NS]    = c_linear_reg[TW-1:FW];
+          op_payload[`ISL_PKCP_FRAC]  = c_linear_reg[FW-1:0];
+          op_payload[`ISL_PKCP_EPOCH] = c_epoch_reg;
+          op_payload[`ISL_PKCP_LATE]  = c_late_reg;
+        end
+      end
+      ACT_DROP: begin
+        op_valid = !item_step;
+        op_kind  = `ISL_PKOP_DROP;
+        op_len   = c_len_reg;
+      end
+      default: begin
+      end
+    endcase
+
+    if (op_kind == `ISL_PKOP_SYNTH) begin
+      op_payload[4*WORD-1:0] = {word3, word2, word1, word0};
+    end
+  end
+
+  wire          err_start;
+  wire          op_push = op_valid && op_ready && !err_start;
+  wire          act_go = op_push || (action == ACT_DROP && item_step && !err_start);
+  wire [OW-1:0] op_data = {op_payload, op_len, c_addr_reg, c_port_reg, op_kind};
+
+  assign c_take = act_go && (action == ACT_PLACE || action == ACT_DROP);
+
+  // =========================================================================
+  // Error recovery
+  // =========================================================================
+  wire done_pop = dma_buf_done && !nb_empty;
+  wire [CW-1:0] head_records = {{(CW - NBRW) {1'b0}}, nb_head[NBEW-1-:NBRW]};
+  wire [CW-1:0] head_octets = {{(CW - NBOW) {1'b0}}, nb_head[NSW+NBOW-1:NSW]};
+  wire [CW-1:0] out_records_now = out_records_reg - (done_pop ? head_records : {CW{1'b0}});
+  wire [CW-1:0] out_octets_now = out_octets_reg - (done_pop ? head_octets : {CW{1'b0}});
+  wire [CW-1:0] err_records = out_records_now + buf_records_reg;
+  wire [CW-1:0] err_octets = out_octets_now + {{(CW - NBOW) {1'b0}}, buf_octets_reg};
+  wire err_outstanding = !nb_empty && !(done_pop && (nb_wr_reg == nb_rd_reg + 1'b1));
+  wire [NBAW-1:0] nb_second_index = nb_rd_reg[NBAW-1:0] + 1'b1;
+  wire [NSW-1:0] err_first = err_outstanding ? (done_pop ? nb_first_mem[nb_second_index] : nb_head[NSW-1:0])
+                               : buf_first_reg;
+  assign err_start = dma_error && !err_reg;
+  wire recovered = err_reg && copier_idle && !close_pending && (stg_free_ptr == commit_ptr);
+
+  // =========================================================================
+  // Planner update
+  // =========================================================================
+  wire [CW-1:0] drop_octets = {{(CW - 14) {1'b0}}, item_octets};
+  wire [3:0] drop_source = err_reg ?
+  `ISL_DROP_DMA_ERROR
+  : (!run ? `ISL_DROP_STOPPED : `ISL_DROP_STAGING);
+
+  function [3:0] merge_source;
+    input [3:0] older;
+    input [3:0] newer;
+    begin
+      if (older == `ISL_DROP_DMA_ERROR || newer == `ISL_DROP_DMA_ERROR) begin
+        merge_source = `ISL_DROP_DMA_ERROR;
+      end else if (older == `ISL_DROP_STOPPED || newer == `ISL_DROP_STOPPED) begin
+        merge_source = `ISL_DROP_STOPPED;
+      end else begin
+        merge_source = newer;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (act_go && action == ACT_CLOSE) begin
+      nb_count_mem[nb_wr_reg[NBAW-1:0]] <= {buf_records_reg[NBRW-1:0], buf_octets_reg};
+      nb_first_mem[nb_wr_reg[NBAW-1:0]] <= buf_first_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pos_reg             <= {POSW{1'b0}};
+      used_reg            <= {USEW{1'b0}};
+      buf_records_reg     <= {CW{1'b0}};
+      buf_octets_reg      <= {NBOW{1'b0}};
+      timer_reg           <= {CW{1'b0}};
+      timer_expired_reg   <= 1'b0;
+      err_reg             <= 1'b0;
+      stop_close_reg      <= 1'b0;
+      free_reg            <= {PW{1'b0}};
+      mk_count_reg        <= {CW{1'b0}};
+      mk_octets_reg       <= {CW{1'b0}};
+      mk_source_reg       <= `ISL_DROP_STAGING;
+      nb_wr_reg           <= {(NBAW + 1) {1'b0}};
+      nb_rd_reg           <= {(NBAW + 1) {1'b0}};
+      out_records_reg     <= {CW{1'b0}};
+      out_octets_reg      <= {CW{1'b0}};
+      cnt_records_reg     <= {CW{1'b0}};
+      cnt_drops_reg       <= {CW{1'b0}};
+      cnt_drop_octets_reg <= {CW{1'b0}};
+      cnt_markers_reg     <= {CW{1'b0}};
+    end else begin
+      free_reg <= stg_free_ptr;
+
+      // close timer
+      if (!open) begin
+        timer_reg         <= {CW{1'b0}};
+        timer_expired_reg <= 1'b0;
+      end else begin
+        timer_reg <= timer_reg + 1'b1;
+        timer_expired_reg <= (cfg_close_timeout != {CW{1'b0}}) && (timer_reg >= cfg_close_timeout);
+      end
+
+      // A stop can end before its close gets into a full operation queue,
+      // so the close stays owed until it is queued.
+      if (err_start || (act_go && action == ACT_CLOSE)) begin
+        stop_close_reg <= 1'b0;
+      end else if (!run && !err_reg && open) begin
+        stop_close_reg <= 1'b1;
+      end
+
+      // completed buffers
+      if (done_pop) begin
+        nb_rd_reg <= nb_rd_reg + 1'b1;
+      end
+      out_records_reg <= out_records_now;
+      out_octets_reg  <= out_octets_now;
+
+      if (err_start) begin
+        // everything not done is lost
+        err_reg         <= 1'b1;
+        nb_rd_reg       <= nb_wr_reg;
+        out_records_reg <= {CW{1'b0}};
+        out_octets_reg  <= {CW{1'b0}};
+        used_reg        <= {USEW{1'b0}};
+        buf_records_reg <= {CW{1'b0}};
+        buf_octets_reg  <= {NBOW{1'b0}};
+        if (err_records != {CW{1'b0}}) begin
+          mk_count_reg  <= mk_count_reg + err_records;
+          mk_octets_reg <= mk_octets_reg + err_octets;
+          mk_source_reg <= `ISL_DROP_DMA_ERROR;
+          mk_epoch_reg  <= epoch_reg;
+          if (err_outstanding || open) begin
+            mk_first_reg <= err_first;
+          end
+          if (!mk_pending) begin
+            mk_last_reg <= {last_placed_reg, {FW{1'b0}}};
+          end
+          cnt_drops_reg       <= cnt_drops_reg + err_records;
+          cnt_drop_octets_reg <= cnt_drop_octets_reg + err_octets;
+        end
+      end else begin
+        if (recovered) begin
+          err_reg <= 1'b0;
+          pos_reg <= {commit_ptr, 3'd0};
+        end
+
+        if (act_go) begin
+          case (action)
             ACT_PAD: begin
-                op_valid            = 1'b1;
-                op_len              = {{(LENW - 3) {1'b0}}, pad_words};
-                word0[`ISL_H0_LEN]  = {10'd0, pad_words, 3'd0};
-                word0[`ISL_H0_TYPE] = `ISL_REC_PAD;
+              pos_reg  <= pos_reg + {{(POSW - 3) {1'b0}}, pad_words};
+              used_reg <= used_reg + {{(USEW - 3) {1'b0}}, pad_words};
             end
             ACT_CLOSE: begin
-                op_valid                      = !nb_full;
-                op_kind                       = `ISL_PKOP_CLOSE;
-                op_payload[`ISL_PKCL_LINES]   = used_reg[USEW-1:3];
-                op_payload[`ISL_PKCL_RECORDS] = buf_records_reg;
-                op_payload[`ISL_PKCL_FIRST]   = buf_first_reg;
-                op_payload[`ISL_PKCL_LAST]    = buf_last_reg;
-                op_payload[`ISL_PKCL_FLAGS]   = {2'b00, close_flag_stop, close_flag_timer};
+              nb_wr_reg <= nb_wr_reg + 1'b1;
+              out_records_reg <= out_records_now + buf_records_reg;
+              out_octets_reg <= out_octets_now + {{(CW - NBOW) {1'b0}}, buf_octets_reg};
+              used_reg <= {USEW{1'b0}};
+              buf_records_reg <= {CW{1'b0}};
+              buf_octets_reg <= {NBOW{1'b0}};
             end
-            ACT_MARKER: begin
-                op_valid              = 1'b1;
-                place_ns              = mk_last_reg[TW-1:FW];
-                word0[`ISL_H0_LEN]    = `ISL_PK_MARKER_OCTETS;
-                word0[`ISL_H0_TYPE]   = `ISL_REC_DROP;
-                word0[`ISL_H0_EPOCH]  = mk_epoch_reg;
-                word0[`ISL_H0_SOURCE] = mk_source_reg;
-                word0[`ISL_H0_FRAC]   = mk_last_reg[FW-1:0];
-                word1                 = mk_last_reg[TW-1:FW];
-                word2                 = {mk_octets_reg, mk_count_reg};
-                word3                 = mk_first_reg;
-            end
-            ACT_PLACE: begin
-                op_valid = 1'b1;
-                if (item_step) begin
-                    word0[`ISL_H0_LEN]   = `ISL_PK_MARKER_OCTETS;
-                    word0[`ISL_H0_TYPE]  = `ISL_REC_STEP;
-                    word0[`ISL_H0_EPOCH] = c_epoch_reg;
-                    word0[`ISL_H0_FRAC]  = c_linear_reg[FW-1:0];
-                    word1                = c_linear_reg[TW-1:FW];
-                    word2                = c_delta_reg;
-                end else begin
-                    op_kind                     = `ISL_PKOP_COPY;
-                    op_len                      = c_len_reg;
-                    op_payload[`ISL_PKCP_NS]    = c_linear_reg[TW-1:FW];
-                    op_payload[`ISL_PKCP_FRAC]  = c_linear_reg[FW-1:0];
-                    op_payload[`ISL_PKCP_EPOCH] = c_epoch_reg;
-                    op_payload[`ISL_PKCP_LATE]  = c_late_reg;
-                end
+            ACT_MARKER, ACT_PLACE: begin
+              pos_reg         <= pos_reg + {{(POSW - LENW) {1'b0}},
+                                                          (action == ACT_MARKER) ? MARKER_WORDS : item_words};
+              used_reg <= (action == ACT_MARKER) ? used_marker : used_item;
+              buf_records_reg <= buf_records_reg + 1'b1;
+              buf_octets_reg  <= buf_octets_reg + ((action == ACT_MARKER)
+                                               ? `ISL_PK_MARKER_OCTETS : {7'd0, item_octets});
+              if (!open) begin
+                buf_first_reg <= place_ns;
+              end
+              buf_last_reg    <= place_ns;
+              last_placed_reg <= place_ns;
+              cnt_records_reg <= cnt_records_reg + 1'b1;
+              if (action == ACT_MARKER || item_step) begin
+                cnt_markers_reg <= cnt_markers_reg + 1'b1;
+              end
+              if (action == ACT_MARKER) begin
+                mk_count_reg  <= {CW{1'b0}};
+                mk_octets_reg <= {CW{1'b0}};
+                mk_source_reg <= `ISL_DROP_STAGING;
+              end
             end
             ACT_DROP: begin
-                op_valid = !item_step;
-                op_kind  = `ISL_PKOP_DROP;
-                op_len   = c_len_reg;
+              mk_count_reg  <= mk_count_reg + 1'b1;
+              mk_octets_reg <= mk_octets_reg + drop_octets;
+              mk_source_reg <= mk_pending ? merge_source(mk_source_reg, drop_source) : drop_source;
+              mk_last_reg   <= c_linear_reg;
+              mk_epoch_reg  <= c_epoch_reg;
+              if (!mk_pending) begin
+                mk_first_reg <= c_linear_reg[TW-1:FW];
+              end
+              cnt_drops_reg       <= cnt_drops_reg + 1'b1;
+              cnt_drop_octets_reg <= cnt_drop_octets_reg + drop_octets;
             end
             default: begin
             end
-        endcase
-
-        if (op_kind == `ISL_PKOP_SYNTH) begin
-            op_payload[4*WORD-1:0] = {word3, word2, word1, word0};
+          endcase
         end
+
+        // a pending staging marker takes the stop source
+        if (!run && !err_reg && mk_pending && !(act_go && action == ACT_DROP)) begin
+          mk_source_reg <= merge_source(mk_source_reg, `ISL_DROP_STOPPED);
+        end
+      end
     end
+  end
 
-    wire          err_start;
-    wire          op_push = op_valid && op_ready && !err_start;
-    wire          act_go = op_push || (action == ACT_DROP && item_step && !err_start);
-    wire [OW-1:0] op_data = {op_payload, op_len, c_addr_reg, c_port_reg, op_kind};
+  // =========================================================================
+  // Copier and staging
+  // =========================================================================
+  wire                       line_valid;
+  wire                       line_ready;
+  wire [`ISL_STG_LINE_W-1:0] line_data;
+  wire                       line_end;
 
-    assign c_take = act_go && (action == ACT_PLACE || action == ACT_DROP);
+  isl_record_copier u_copier (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_op_valid   (op_valid && !err_start),
+      .s_op_ready   (op_ready),
+      .s_op_data    (op_data),
+      .close_discard(err_reg),
+      .restart      (recovered),
+      .idle         (copier_idle),
+      .m_rd_valid   (m_rd_valid),
+      .m_rd_ready   (m_rd_ready),
+      .m_rd_addr    (m_rd_addr),
+      .s_rd_valid   (s_rd_valid),
+      .s_rd_data    (s_rd_data),
+      .m_rel_valid  (m_rel_valid),
+      .m_rel_len    (m_rel_len),
+      .m_line_valid (line_valid),
+      .m_line_ready (line_ready),
+      .m_line_data  (line_data),
+      .m_line_end   (line_end),
+      .m_buf_valid  (m_buf_valid),
+      .m_buf_ready  (m_buf_ready),
+      .m_buf_lines  (m_buf_lines),
+      .m_buf_bytes  (m_buf_bytes),
+      .m_buf_records(m_buf_records),
+      .m_buf_first  (m_buf_first),
+      .m_buf_last   (m_buf_last),
+      .m_buf_flags  (m_buf_flags)
+  );
 
-    // =========================================================================
-    // Error recovery
-    // =========================================================================
-    wire done_pop = dma_buf_done && !nb_empty;
-    wire [CW-1:0] head_records = {{(CW - NBRW) {1'b0}}, nb_head[NBEW-1-:NBRW]};
-    wire [CW-1:0] head_octets = {{(CW - NBOW) {1'b0}}, nb_head[NSW+NBOW-1:NSW]};
-    wire [CW-1:0] out_records_now = out_records_reg - (done_pop ? head_records : {CW{1'b0}});
-    wire [CW-1:0] out_octets_now = out_octets_reg - (done_pop ? head_octets : {CW{1'b0}});
-    wire [CW-1:0] err_records = out_records_now + buf_records_reg;
-    wire [CW-1:0] err_octets = out_octets_now + {{(CW - NBOW) {1'b0}}, buf_octets_reg};
-    wire err_outstanding = !nb_empty && !(done_pop && (nb_wr_reg == nb_rd_reg + 1'b1));
-    wire [NBAW-1:0] nb_second_index = nb_rd_reg[NBAW-1:0] + 1'b1;
-    wire [NSW-1:0] err_first = err_outstanding ? (done_pop ? nb_first_mem[nb_second_index] : nb_head[NSW-1:0])
-                               : buf_first_reg;
-    assign err_start = dma_error && !err_reg;
-    wire recovered = err_reg && copier_idle && !close_pending && (stg_free_ptr == commit_ptr);
+  assign close_pending = m_buf_valid;
 
-    // =========================================================================
-    // Planner update
-    // =========================================================================
-    wire [CW-1:0] drop_octets = {{(CW - 14) {1'b0}}, item_octets};
-    wire [3:0] drop_source = err_reg ?
-    `ISL_DROP_DMA_ERROR
-    : (!run ? `ISL_DROP_STOPPED : `ISL_DROP_STAGING);
+  isl_staging u_staging (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_line_valid  (line_valid),
+      .s_line_ready  (line_ready),
+      .s_line_data   (line_data),
+      .s_line_end    (line_end),
+      .restart       (recovered),
+      .restart_line  (commit_ptr),
+      .close_pending (close_pending),
+      .commit_freeze (err_reg),
+      .s_stg_rd_valid(s_stg_rd_valid),
+      .s_stg_rd_ready(s_stg_rd_ready),
+      .s_stg_rd_line (s_stg_rd_line),
+      .m_stg_rd_valid(m_stg_rd_valid),
+      .m_stg_rd_data (m_stg_rd_data),
+      .stg_commit_ptr(commit_ptr)
+  );
 
-    function [3:0] merge_source;
-        input [3:0] older;
-        input [3:0] newer;
-        begin
-            if (older == `ISL_DROP_DMA_ERROR || newer == `ISL_DROP_DMA_ERROR) begin
-                merge_source = `ISL_DROP_DMA_ERROR;
-            end else if (older == `ISL_DROP_STOPPED || newer == `ISL_DROP_STOPPED) begin
-                merge_source = `ISL_DROP_STOPPED;
-            end else begin
-                merge_source = newer;
-            end
-        end
-    endfunction
+  assign stg_commit_ptr = commit_ptr;
 
-    always @(posedge clk) begin
-        if (act_go && action == ACT_CLOSE) begin
-            nb_count_mem[nb_wr_reg[NBAW-1:0]] <= {buf_records_reg[NBRW-1:0], buf_octets_reg};
-            nb_first_mem[nb_wr_reg[NBAW-1:0]] <= buf_first_reg;
-        end
-    end
+  // Record times come with the lane items, and every mode packs alike.
+  wire unused_inputs = &{1'b0, core_time, cfg_mode};
 
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            pos_reg             <= {POSW{1'b0}};
-            used_reg            <= {USEW{1'b0}};
-            buf_records_reg     <= {CW{1'b0}};
-            buf_octets_reg      <= {NBOW{1'b0}};
-            timer_reg           <= {CW{1'b0}};
-            timer_expired_reg   <= 1'b0;
-            err_reg             <= 1'b0;
-            stop_close_reg      <= 1'b0;
-            free_reg            <= {PW{1'b0}};
-            mk_count_reg        <= {CW{1'b0}};
-            mk_octets_reg       <= {CW{1'b0}};
-            mk_source_reg       <= `ISL_DROP_STAGING;
-            nb_wr_reg           <= {(NBAW + 1) {1'b0}};
-            nb_rd_reg           <= {(NBAW + 1) {1'b0}};
-            out_records_reg     <= {CW{1'b0}};
-            out_octets_reg      <= {CW{1'b0}};
-            cnt_records_reg     <= {CW{1'b0}};
-            cnt_drops_reg       <= {CW{1'b0}};
-            cnt_drop_octets_reg <= {CW{1'b0}};
-            cnt_markers_reg     <= {CW{1'b0}};
-        end else begin
-            free_reg <= stg_free_ptr;
-
-            // close timer
-            if (!open) begin
-                timer_reg         <= {CW{1'b0}};
-                timer_expired_reg <= 1'b0;
-            end else begin
-                timer_reg <= timer_reg + 1'b1;
-                timer_expired_reg <= (cfg_close_timeout != {CW{1'b0}}) && (timer_reg >= cfg_close_timeout);
-            end
-
-            // A stop can end before its close gets into a full operation queue,
-            // so the close stays owed until it is queued.
-            if (err_start || (act_go && action == ACT_CLOSE)) begin
-                stop_close_reg <= 1'b0;
-            end else if (!run && !err_reg && open) begin
-                stop_close_reg <= 1'b1;
-            end
-
-            // completed buffers
-            if (done_pop) begin
-                nb_rd_reg <= nb_rd_reg + 1'b1;
-            end
-            out_records_reg <= out_records_now;
-            out_octets_reg  <= out_octets_now;
-
-            if (err_start) begin
-                // everything not done is lost
-                err_reg         <= 1'b1;
-                nb_rd_reg       <= nb_wr_reg;
-                out_records_reg <= {CW{1'b0}};
-                out_octets_reg  <= {CW{1'b0}};
-                used_reg        <= {USEW{1'b0}};
-                buf_records_reg <= {CW{1'b0}};
-                buf_octets_reg  <= {NBOW{1'b0}};
-                if (err_records != {CW{1'b0}}) begin
-                    mk_count_reg  <= mk_count_reg + err_records;
-                    mk_octets_reg <= mk_octets_reg + err_octets;
-                    mk_source_reg <= `ISL_DROP_DMA_ERROR;
-                    mk_epoch_reg  <= epoch_reg;
-                    if (err_outstanding || open) begin
-                        mk_first_reg <= err_first;
-                    end
-                    if (!mk_pending) begin
-                        mk_last_reg <= {last_placed_reg, {FW{1'b0}}};
-                    end
-                    cnt_drops_reg       <= cnt_drops_reg + err_records;
-                    cnt_drop_octets_reg <= cnt_drop_octets_reg + err_octets;
-                end
-            end else begin
-                if (recovered) begin
-                    err_reg <= 1'b0;
-                    pos_reg <= {commit_ptr, 3'd0};
-                end
-
-                if (act_go) begin
-                    case (action)
-                        ACT_PAD: begin
-                            pos_reg  <= pos_reg + {{(POSW - 3) {1'b0}}, pad_words};
-                            used_reg <= used_reg + {{(USEW - 3) {1'b0}}, pad_words};
-                        end
-                        ACT_CLOSE: begin
-                            nb_wr_reg <= nb_wr_reg + 1'b1;
-                            out_records_reg <= out_records_now + buf_records_reg;
-                            out_octets_reg  <= out_octets_now + {{(CW - NBOW) {1'b0}}, buf_octets_reg};
-                            used_reg <= {USEW{1'b0}};
-                            buf_records_reg <= {CW{1'b0}};
-                            buf_octets_reg <= {NBOW{1'b0}};
-                        end
-                        ACT_MARKER, ACT_PLACE: begin
-                            pos_reg         <= pos_reg + {{(POSW - LENW) {1'b0}},
-                                                          (action == ACT_MARKER) ? MARKER_WORDS : item_words};
-                            used_reg <= (action == ACT_MARKER) ? used_marker : used_item;
-                            buf_records_reg <= buf_records_reg + 1'b1;
-                            buf_octets_reg  <= buf_octets_reg + ((action == ACT_MARKER)
-                                               ? `ISL_PK_MARKER_OCTETS : {7'd0, item_octets});
-                            if (!open) begin
-                                buf_first_reg <= place_ns;
-                            end
-                            buf_last_reg    <= place_ns;
-                            last_placed_reg <= place_ns;
-                            cnt_records_reg <= cnt_records_reg + 1'b1;
-                            if (action == ACT_MARKER || item_step) begin
-                                cnt_markers_reg <= cnt_markers_reg + 1'b1;
-                            end
-                            if (action == ACT_MARKER) begin
-                                mk_count_reg  <= {CW{1'b0}};
-                                mk_octets_reg <= {CW{1'b0}};
-                                mk_source_reg <= `ISL_DROP_STAGING;
-                            end
-                        end
-                        ACT_DROP: begin
-                            mk_count_reg <= mk_count_reg + 1'b1;
-                            mk_octets_reg <= mk_octets_reg + drop_octets;
-                            mk_source_reg <= mk_pending ? merge_source(
-                                mk_source_reg, drop_source
-                            ) : drop_source;
-                            mk_last_reg <= c_linear_reg;
-                            mk_epoch_reg <= c_epoch_reg;
-                            if (!mk_pending) begin
-                                mk_first_reg <= c_linear_reg[TW-1:FW];
-                            end
-                            cnt_drops_reg       <= cnt_drops_reg + 1'b1;
-                            cnt_drop_octets_reg <= cnt_drop_octets_reg + drop_octets;
-                        end
-                        default: begin
-                        end
-                    endcase
-                end
-
-                // a pending staging marker takes the stop source
-                if (!run && !err_reg && mk_pending && !(act_go && action == ACT_DROP)) begin
-                    mk_source_reg <= merge_source(mk_source_reg, `ISL_DROP_STOPPED);
-                end
-            end
-        end
-    end
-
-    // =========================================================================
-    // Copier and staging
-    // =========================================================================
-    wire                       line_valid;
-    wire                       line_ready;
-    wire [`ISL_STG_LINE_W-1:0] line_data;
-    wire                       line_end;
-
-    isl_record_copier u_copier (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .s_op_valid   (op_valid && !err_start),
-        .s_op_ready   (op_ready),
-        .s_op_data    (op_data),
-        .close_discard(err_reg),
-        .restart      (recovered),
-        .idle         (copier_idle),
-        .m_rd_valid   (m_rd_valid),
-        .m_rd_ready   (m_rd_ready),
-        .m_rd_addr    (m_rd_addr),
-        .s_rd_valid   (s_rd_valid),
-        .s_rd_data    (s_rd_data),
-        .m_rel_valid  (m_rel_valid),
-        .m_rel_len    (m_rel_len),
-        .m_line_valid (line_valid),
-        .m_line_ready (line_ready),
-        .m_line_data  (line_data),
-        .m_line_end   (line_end),
-        .m_buf_valid  (m_buf_valid),
-        .m_buf_ready  (m_buf_ready),
-        .m_buf_lines  (m_buf_lines),
-        .m_buf_bytes  (m_buf_bytes),
-        .m_buf_records(m_buf_records),
-        .m_buf_first  (m_buf_first),
-        .m_buf_last   (m_buf_last),
-        .m_buf_flags  (m_buf_flags)
-    );
-
-    assign close_pending = m_buf_valid;
-
-    isl_staging u_staging (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .s_line_valid  (line_valid),
-        .s_line_ready  (line_ready),
-        .s_line_data   (line_data),
-        .s_line_end    (line_end),
-        .restart       (recovered),
-        .restart_line  (commit_ptr),
-        .close_pending (close_pending),
-        .commit_freeze (err_reg),
-        .s_stg_rd_valid(s_stg_rd_valid),
-        .s_stg_rd_ready(s_stg_rd_ready),
-        .s_stg_rd_line (s_stg_rd_line),
-        .m_stg_rd_valid(m_stg_rd_valid),
-        .m_stg_rd_data (m_stg_rd_data),
-        .stg_commit_ptr(commit_ptr)
-    );
-
-    assign stg_commit_ptr = commit_ptr;
-
-    // Record times come with the lane items, and every mode packs alike.
-    wire unused_inputs = &{1'b0, core_time, cfg_mode};
-
-    // =========================================================================
-    // Status
-    // =========================================================================
-    assign counters[`ISL_PK_CNT_RECORDS*CW+:CW]  = cnt_records_reg;
-    assign counters[`ISL_PK_CNT_DROPS*CW+:CW]    = cnt_drops_reg;
-    assign counters[`ISL_PK_CNT_DROP_OCT*CW+:CW] = cnt_drop_octets_reg;
-    assign counters[`ISL_PK_CNT_MARKERS*CW+:CW]  = cnt_markers_reg;
+  // =========================================================================
+  // Status
+  // =========================================================================
+  assign counters[`ISL_PK_CNT_RECORDS*CW+:CW]  = cnt_records_reg;
+  assign counters[`ISL_PK_CNT_DROPS*CW+:CW]    = cnt_drops_reg;
+  assign counters[`ISL_PK_CNT_DROP_OCT*CW+:CW] = cnt_drop_octets_reg;
+  assign counters[`ISL_PK_CNT_MARKERS*CW+:CW]  = cnt_markers_reg;
 
 endmodule

@@ -26,243 +26,243 @@ module isl_staging (
     output wire [ `ISL_STG_PTR_W-1:0] stg_commit_ptr
 );
 
-    // =========================================================================
-    // Geometry
-    // =========================================================================
-    localparam LW = `ISL_STG_LINE_W;
-    localparam PW = `ISL_STG_PTR_W;
-    localparam ROW_W = 2 * LW;
-    localparam ROWS = `ISL_STG_LINES / 2;
-    localparam ROW_AW = PW - 2;
+  // =========================================================================
+  // Geometry
+  // =========================================================================
+  localparam LW = `ISL_STG_LINE_W;
+  localparam PW = `ISL_STG_PTR_W;
+  localparam ROW_W = 2 * LW;
+  localparam ROWS = `ISL_STG_LINES / 2;
+  localparam ROW_AW = PW - 2;
 
-    // =========================================================================
-    // State
-    // =========================================================================
-    reg               phase_reg;
-    reg               phase_next;
-    reg  [    PW-1:0] line_ptr_reg;
-    reg  [    PW-1:0] line_ptr_next;
-    reg  [ ROW_W-1:0] row_data_reg;
-    reg  [ ROW_W-1:0] row_data_next;
-    reg  [ROW_AW-1:0] row_index_reg;
-    reg  [ROW_AW-1:0] row_index_next;
-    reg               row_valid_reg;
-    reg               row_valid_next;
-    reg               row_dirty_reg;
-    reg               row_dirty_next;
-    reg  [    PW-1:0] row_top_reg;
-    reg  [    PW-1:0] row_top_next;
-    reg  [    PW-1:0] written_reg;
-    reg  [    PW-1:0] written_next;
-    reg  [    PW-1:0] end_ptr_reg;
-    reg  [    PW-1:0] end_ptr_next;
-    reg  [    PW-1:0] commit_reg;
-    reg  [    PW-1:0] commit_next;
+  // =========================================================================
+  // State
+  // =========================================================================
+  reg               phase_reg;
+  reg               phase_next;
+  reg  [    PW-1:0] line_ptr_reg;
+  reg  [    PW-1:0] line_ptr_next;
+  reg  [ ROW_W-1:0] row_data_reg;
+  reg  [ ROW_W-1:0] row_data_next;
+  reg  [ROW_AW-1:0] row_index_reg;
+  reg  [ROW_AW-1:0] row_index_next;
+  reg               row_valid_reg;
+  reg               row_valid_next;
+  reg               row_dirty_reg;
+  reg               row_dirty_next;
+  reg  [    PW-1:0] row_top_reg;
+  reg  [    PW-1:0] row_top_next;
+  reg  [    PW-1:0] written_reg;
+  reg  [    PW-1:0] written_next;
+  reg  [    PW-1:0] end_ptr_reg;
+  reg  [    PW-1:0] end_ptr_next;
+  reg  [    PW-1:0] commit_reg;
+  reg  [    PW-1:0] commit_next;
 
-    reg               r1_valid_reg;
-    reg               r1_read_reg;
-    reg  [ROW_AW-1:0] r1_row_reg;
-    reg               r1_half_reg;
-    reg  [ ROW_W-1:0] held_data_reg;
-    reg  [ROW_AW-1:0] held_row_reg;
-    reg               held_valid_reg;
-    reg               out_valid_reg;
-    reg  [    LW-1:0] out_data_reg;
+  reg               r1_valid_reg;
+  reg               r1_read_reg;
+  reg  [ROW_AW-1:0] r1_row_reg;
+  reg               r1_half_reg;
+  reg  [ ROW_W-1:0] held_data_reg;
+  reg  [ROW_AW-1:0] held_row_reg;
+  reg               held_valid_reg;
+  reg               out_valid_reg;
+  reg  [    LW-1:0] out_data_reg;
 
-    // =========================================================================
-    // Row writer
-    // =========================================================================
-    // The macro has no write mask, so the row is always rewritten whole from the
-    // register that collects its two lines.
-    wire              write_slot = phase_reg;
-    wire              same_row = row_valid_reg && (row_index_reg == line_ptr_reg[PW-2:1]);
-    wire              line_take = s_line_valid && s_line_ready;
+  // =========================================================================
+  // Row writer
+  // =========================================================================
+  // The macro has no write mask, so the row is always rewritten whole from the
+  // register that collects its two lines.
+  wire              write_slot = phase_reg;
+  wire              same_row = row_valid_reg && (row_index_reg == line_ptr_reg[PW-2:1]);
+  wire              line_take = s_line_valid && s_line_ready;
 
-    reg  [ ROW_W-1:0] row_insert;
-    reg               ram_we;
-    reg  [ROW_AW-1:0] ram_waddr;
-    reg  [ ROW_W-1:0] ram_wdata;
+  reg  [ ROW_W-1:0] row_insert;
+  reg               ram_we;
+  reg  [ROW_AW-1:0] ram_waddr;
+  reg  [ ROW_W-1:0] ram_wdata;
 
-    assign s_line_ready = rst_n && (same_row || !row_dirty_reg || write_slot);
+  assign s_line_ready = rst_n && (same_row || !row_dirty_reg || write_slot);
 
-    always @* begin
-        row_insert = row_data_reg;
-        if (line_ptr_reg[0]) begin
-            row_insert[LW+:LW] = s_line_data;
-        end else begin
-            row_insert[0+:LW] = s_line_data;
-        end
+  always @* begin
+    row_insert = row_data_reg;
+    if (line_ptr_reg[0]) begin
+      row_insert[LW+:LW] = s_line_data;
+    end else begin
+      row_insert[0+:LW] = s_line_data;
+    end
+  end
+
+  always @* begin
+    line_ptr_next  = line_ptr_reg;
+    row_data_next  = row_data_reg;
+    row_index_next = row_index_reg;
+    row_valid_next = row_valid_reg;
+    row_dirty_next = row_dirty_reg;
+    row_top_next   = row_top_reg;
+    written_next   = written_reg;
+    end_ptr_next   = end_ptr_reg;
+    ram_we         = 1'b0;
+    ram_waddr      = row_index_reg;
+    ram_wdata      = row_data_reg;
+
+    // line intake
+    if (line_take) begin
+      line_ptr_next  = line_ptr_reg + 1'b1;
+      row_data_next  = row_insert;
+      row_index_next = line_ptr_reg[PW-2:1];
+      row_valid_next = 1'b1;
+      row_dirty_next = 1'b1;
+      row_top_next   = line_ptr_reg + 1'b1;
+      if (s_line_end) begin
+        end_ptr_next = line_ptr_reg + 1'b1;
+      end
     end
 
-    always @* begin
-        line_ptr_next  = line_ptr_reg;
-        row_data_next  = row_data_reg;
-        row_index_next = row_index_reg;
-        row_valid_next = row_valid_reg;
-        row_dirty_next = row_dirty_reg;
-        row_top_next   = row_top_reg;
-        written_next   = written_reg;
-        end_ptr_next   = end_ptr_reg;
-        ram_we         = 1'b0;
+    // row write in the write slot
+    if (write_slot) begin
+      if (line_take && (same_row || !row_dirty_reg)) begin
+        ram_we         = 1'b1;
+        ram_waddr      = line_ptr_reg[PW-2:1];
+        ram_wdata      = row_insert;
+        row_dirty_next = 1'b0;
+        written_next   = line_ptr_reg + 1'b1;
+      end else if (row_dirty_reg) begin
+        ram_we         = 1'b1;
         ram_waddr      = row_index_reg;
         ram_wdata      = row_data_reg;
-
-        // line intake
-        if (line_take) begin
-            line_ptr_next  = line_ptr_reg + 1'b1;
-            row_data_next  = row_insert;
-            row_index_next = line_ptr_reg[PW-2:1];
-            row_valid_next = 1'b1;
-            row_dirty_next = 1'b1;
-            row_top_next   = line_ptr_reg + 1'b1;
-            if (s_line_end) begin
-                end_ptr_next = line_ptr_reg + 1'b1;
-            end
-        end
-
-        // row write in the write slot
-        if (write_slot) begin
-            if (line_take && (same_row || !row_dirty_reg)) begin
-                ram_we         = 1'b1;
-                ram_waddr      = line_ptr_reg[PW-2:1];
-                ram_wdata      = row_insert;
-                row_dirty_next = 1'b0;
-                written_next   = line_ptr_reg + 1'b1;
-            end else if (row_dirty_reg) begin
-                ram_we         = 1'b1;
-                ram_waddr      = row_index_reg;
-                ram_wdata      = row_data_reg;
-                row_dirty_next = line_take;
-                written_next   = row_top_reg;
-            end
-        end
-
-        if (restart) begin
-            line_ptr_next  = restart_line;
-            row_valid_next = 1'b0;
-            row_dirty_next = 1'b0;
-            written_next   = restart_line;
-        end
+        row_dirty_next = line_take;
+        written_next   = row_top_reg;
+      end
     end
 
-    // =========================================================================
-    // Commit
-    // =========================================================================
-    // A pending close holds the commit at the end of its buffer, so no line of
-    // the next buffer is committed before the close is taken.
-    wire [PW-1:0] past_end = written_reg - end_ptr_reg;
-    wire          beyond_end = !past_end[PW-1] && (past_end != {PW{1'b0}});
-
-    always @* begin
-        commit_next = commit_reg;
-        if (!commit_freeze) begin
-            commit_next = (close_pending && beyond_end) ? end_ptr_reg : written_reg;
-        end
+    if (restart) begin
+      line_ptr_next  = restart_line;
+      row_valid_next = 1'b0;
+      row_dirty_next = 1'b0;
+      written_next   = restart_line;
     end
+  end
 
-    assign stg_commit_ptr = commit_reg;
+  // =========================================================================
+  // Commit
+  // =========================================================================
+  // A pending close holds the commit at the end of its buffer, so no line of
+  // the next buffer is committed before the close is taken.
+  wire [PW-1:0] past_end = written_reg - end_ptr_reg;
+  wire          beyond_end = !past_end[PW-1] && (past_end != {PW{1'b0}});
 
-    // =========================================================================
-    // DMA read port
-    // =========================================================================
-    // Read slots read the whole row. In a write slot a request is taken only
-    // when its row is the one read in the previous slot or held from an earlier
-    // read, so two lines of one row leave in consecutive cycles.
-    wire [ROW_AW-1:0] req_row = s_stg_rd_line[PW-2:1];
-    wire hit_inflight = r1_valid_reg && r1_read_reg && (req_row == r1_row_reg);
-    wire hit_held = !(r1_valid_reg && r1_read_reg) && held_valid_reg && (req_row == held_row_reg);
-    wire rd_take;
-    wire ram_re;
-    wire [ROW_W-1:0] ram_rdata;
-    wire [ROW_W-1:0] r1_row_data = r1_read_reg ? ram_rdata : held_data_reg;
-
-    assign s_stg_rd_ready = rst_n && (!write_slot || hit_inflight || hit_held);
-    assign rd_take        = s_stg_rd_valid && s_stg_rd_ready;
-    assign ram_re         = rd_take && !write_slot;
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            r1_valid_reg   <= 1'b0;
-            r1_read_reg    <= 1'b0;
-            held_valid_reg <= 1'b0;
-            out_valid_reg  <= 1'b0;
-        end else begin
-            r1_valid_reg  <= rd_take;
-            r1_read_reg   <= ram_re;
-            out_valid_reg <= r1_valid_reg;
-            if (r1_valid_reg && r1_read_reg) begin
-                held_valid_reg <= !(ram_we && (ram_waddr == r1_row_reg));
-            end else if (ram_we && (ram_waddr == held_row_reg)) begin
-                held_valid_reg <= 1'b0;
-            end
-        end
+  always @* begin
+    commit_next = commit_reg;
+    if (!commit_freeze) begin
+      commit_next = (close_pending && beyond_end) ? end_ptr_reg : written_reg;
     end
+  end
 
-    always @(posedge clk) begin
-        if (rd_take) begin
-            r1_row_reg  <= req_row;
-            r1_half_reg <= s_stg_rd_line[0];
-        end
-        if (r1_valid_reg && r1_read_reg) begin
-            held_data_reg <= ram_rdata;
-            held_row_reg  <= r1_row_reg;
-        end
-        if (r1_valid_reg) begin
-            out_data_reg <= r1_half_reg ? r1_row_data[LW+:LW] : r1_row_data[0+:LW];
-        end
+  assign stg_commit_ptr = commit_reg;
+
+  // =========================================================================
+  // DMA read port
+  // =========================================================================
+  // Read slots read the whole row. In a write slot a request is taken only
+  // when its row is the one read in the previous slot or held from an earlier
+  // read, so two lines of one row leave in consecutive cycles.
+  wire [ROW_AW-1:0] req_row = s_stg_rd_line[PW-2:1];
+  wire hit_inflight = r1_valid_reg && r1_read_reg && (req_row == r1_row_reg);
+  wire hit_held = !(r1_valid_reg && r1_read_reg) && held_valid_reg && (req_row == held_row_reg);
+  wire rd_take;
+  wire ram_re;
+  wire [ROW_W-1:0] ram_rdata;
+  wire [ROW_W-1:0] r1_row_data = r1_read_reg ? ram_rdata : held_data_reg;
+
+  assign s_stg_rd_ready = rst_n && (!write_slot || hit_inflight || hit_held);
+  assign rd_take        = s_stg_rd_valid && s_stg_rd_ready;
+  assign ram_re         = rd_take && !write_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid_reg   <= 1'b0;
+      r1_read_reg    <= 1'b0;
+      held_valid_reg <= 1'b0;
+      out_valid_reg  <= 1'b0;
+    end else begin
+      r1_valid_reg  <= rd_take;
+      r1_read_reg   <= ram_re;
+      out_valid_reg <= r1_valid_reg;
+      if (r1_valid_reg && r1_read_reg) begin
+        held_valid_reg <= !(ram_we && (ram_waddr == r1_row_reg));
+      end else if (ram_we && (ram_waddr == held_row_reg)) begin
+        held_valid_reg <= 1'b0;
+      end
     end
+  end
 
-    assign m_stg_rd_valid = out_valid_reg;
-    assign m_stg_rd_data  = out_data_reg;
-
-    // =========================================================================
-    // Staging SRAM
-    // =========================================================================
-    isl_ram_sp #(
-        .DEPTH (ROWS),
-        .WIDTH (ROW_W),
-        .ADDR_W(ROW_AW)
-    ) u_ram (
-        .clk  (clk),
-        .en   (ram_we || ram_re),
-        .we   (ram_we),
-        .addr (ram_we ? ram_waddr : req_row),
-        .wdata(ram_wdata),
-        .rdata(ram_rdata)
-    );
-
-    // =========================================================================
-    // Registers
-    // =========================================================================
-    always @* begin
-        phase_next = !phase_reg;
+  always @(posedge clk) begin
+    if (rd_take) begin
+      r1_row_reg  <= req_row;
+      r1_half_reg <= s_stg_rd_line[0];
     end
-
-    always @(posedge clk) begin
-        if (!rst_n) begin
-            phase_reg     <= 1'b0;
-            line_ptr_reg  <= {PW{1'b0}};
-            row_valid_reg <= 1'b0;
-            row_dirty_reg <= 1'b0;
-            row_top_reg   <= {PW{1'b0}};
-            written_reg   <= {PW{1'b0}};
-            end_ptr_reg   <= {PW{1'b0}};
-            commit_reg    <= {PW{1'b0}};
-        end else begin
-            phase_reg     <= phase_next;
-            line_ptr_reg  <= line_ptr_next;
-            row_valid_reg <= row_valid_next;
-            row_dirty_reg <= row_dirty_next;
-            row_top_reg   <= row_top_next;
-            written_reg   <= written_next;
-            end_ptr_reg   <= end_ptr_next;
-            commit_reg    <= commit_next;
-        end
+    if (r1_valid_reg && r1_read_reg) begin
+      held_data_reg <= ram_rdata;
+      held_row_reg  <= r1_row_reg;
     end
-
-    always @(posedge clk) begin
-        row_data_reg  <= row_data_next;
-        row_index_reg <= row_index_next;
+    if (r1_valid_reg) begin
+      out_data_reg <= r1_half_reg ? r1_row_data[LW+:LW] : r1_row_data[0+:LW];
     end
+  end
+
+  assign m_stg_rd_valid = out_valid_reg;
+  assign m_stg_rd_data  = out_data_reg;
+
+  // =========================================================================
+  // Staging SRAM
+  // =========================================================================
+  isl_ram_sp #(
+      .DEPTH (ROWS),
+      .WIDTH (ROW_W),
+      .ADDR_W(ROW_AW)
+  ) u_ram (
+      .clk  (clk),
+      .en   (ram_we || ram_re),
+      .we   (ram_we),
+      .addr (ram_we ? ram_waddr : req_row),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // =========================================================================
+  // Registers
+  // =========================================================================
+  always @* begin
+    phase_next = !phase_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg     <= 1'b0;
+      line_ptr_reg  <= {PW{1'b0}};
+      row_valid_reg <= 1'b0;
+      row_dirty_reg <= 1'b0;
+      row_top_reg   <= {PW{1'b0}};
+      written_reg   <= {PW{1'b0}};
+      end_ptr_reg   <= {PW{1'b0}};
+      commit_reg    <= {PW{1'b0}};
+    end else begin
+      phase_reg     <= phase_next;
+      line_ptr_reg  <= line_ptr_next;
+      row_valid_reg <= row_valid_next;
+      row_dirty_reg <= row_dirty_next;
+      row_top_reg   <= row_top_next;
+      written_reg   <= written_next;
+      end_ptr_reg   <= end_ptr_next;
+      commit_reg    <= commit_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    row_data_reg  <= row_data_next;
+    row_index_reg <= row_index_next;
+  end
 
 endmodule
