@@ -15,11 +15,12 @@ module isl_record_builder #(
     input wire [`ISL_TIME_W-1:0] core_time,
 
     // Configuration
-    input wire                   cfg_apply,
-    input wire [  `ISL_NS_W-1:0] cfg_key,
-    input wire [ `ISL_LEN_W-1:0] cfg_snap_len,
-    input wire                   cfg_filter_en,
-    input wire [`ISL_FILT_W-1:0] cfg_filter_mask,
+    input wire [`ISL_LATCOMP_W-1:0] cfg_latcomp,
+    input wire                      cfg_apply,
+    input wire [     `ISL_NS_W-1:0] cfg_key,
+    input wire [    `ISL_LEN_W-1:0] cfg_snap_len,
+    input wire                      cfg_filter_en,
+    input wire [   `ISL_FILT_W-1:0] cfg_filter_mask,
 
     // Receive entries
     input  wire                  s_rx_valid,
@@ -98,8 +99,8 @@ module isl_record_builder #(
   // A START compared in the cycle of an apply is marked so that it does not
   // adopt against the old key.
   // A first-octet time far ahead of core time comes from a port time that has
-  // not been acquired since a core reset. It is replaced by core time and the
-  // record is marked time-unlocked, so it cannot stall the record lane.
+  // not been acquired since a core reset. It is replaced and the record is
+  // marked time-unlocked, so it cannot stall the record lane.
   reg  [`ISL_NS_W-1:0] future_bound_reg;
   reg                  future_hi_gt_reg;
   reg                  future_hi_eq_reg;
@@ -115,22 +116,85 @@ module isl_record_builder #(
 
   assign in_future = future_hi_gt_reg || (future_hi_eq_reg && future_lo_gt_reg);
 
-  // A first-octet time below the previous START of the port comes from a port
-  // time that restarted after a port reset. It is replaced by core time in the
-  // same way, which keeps the port's descriptors in non-decreasing time.
-  reg  [`ISL_NS_W-1:0] last_start_ns_reg;
-  reg                  past_hi_lt_reg;
-  reg                  past_hi_eq_reg;
-  reg                  past_lo_lt_reg;
-  wire                 in_past;
+  // A time below the port's previous START or line event comes from a port
+  // time that restarted after a port reset, and is replaced in the same way.
+  // Both compares see the time that the entry ahead takes in this cycle, so
+  // back-to-back items are ordered too.
+  reg  [TW-1:0] last_time_reg;
+  wire [TW-1:0] last_time_next;
+  wire [  41:0] entry_ctrl;
+  wire [TW-1:0] entry_time;
+  reg           past_hi_lt_reg;
+  reg           past_hi_eq_reg;
+  reg           past_mid_lt_reg;
+  reg           past_mid_eq_reg;
+  reg           past_lo_lt_reg;
+  wire          in_past;
+
+  assign entry_ctrl = s_rx_entry[`ISL_RXE_CTRL];
+  assign entry_time = {entry_ns, entry_ctrl[`ISL_RXS_FRAC]};
 
   always @(posedge clk) begin
-    past_hi_lt_reg <= entry_ns[63:32] < last_start_ns_reg[63:32];
-    past_hi_eq_reg <= entry_ns[63:32] == last_start_ns_reg[63:32];
-    past_lo_lt_reg <= entry_ns[31:0] < last_start_ns_reg[31:0];
+    past_hi_lt_reg  <= entry_time[79:48] < last_time_next[79:48];
+    past_hi_eq_reg  <= entry_time[79:48] == last_time_next[79:48];
+    past_mid_lt_reg <= entry_time[47:16] < last_time_next[47:16];
+    past_mid_eq_reg <= entry_time[47:16] == last_time_next[47:16];
+    past_lo_lt_reg  <= entry_time[15:0] < last_time_next[15:0];
   end
 
-  assign in_past = past_hi_lt_reg || (past_hi_eq_reg && past_lo_lt_reg);
+  assign in_past = past_hi_lt_reg || (past_hi_eq_reg && (past_mid_lt_reg ||
+                                                         (past_mid_eq_reg && past_lo_lt_reg)));
+
+  // -------------------------------------------------------------------------
+  // Replacement time
+  // -------------------------------------------------------------------------
+  // Core time less the pipeline allowance and the port's latency
+  // compensation, floored at 0, is raised to the last item's time. The
+  // subtraction and the clamp compare take a stage each, so an entry
+  // presented in cycle n is given core time of cycle n-1.
+  localparam [32:0] PIPE_OFFSET = {1'b0, `ISL_BLD_PIPE_NS, 16'd0};
+
+  reg  [  32:0] repl_offset_reg;
+  reg  [TW-1:0] repl_base_reg;
+  reg  [TW-1:0] repl_hold_reg;
+  reg           clamp_hi_lt_reg;
+  reg           clamp_hi_eq_reg;
+  reg           clamp_mid_lt_reg;
+  reg           clamp_mid_eq_reg;
+  reg           clamp_lo_lt_reg;
+  wire [  32:0] repl_low;
+  wire [   1:0] repl_borrow;
+  wire [  48:0] core_high;
+  wire [  48:0] core_high_dec1;
+  wire [  48:0] core_high_dec2;
+  wire [  48:0] repl_high;
+  wire          repl_clamp;
+  wire [TW-1:0] repl_time;
+
+  // The high part is decremented alongside the low subtraction and picked
+  // by its borrow, to keep the stage to one 32-bit subtraction.
+  assign repl_low = {1'b0, core_time[31:0]} - {1'b0, repl_offset_reg[31:0]};
+  assign repl_borrow = {1'b0, repl_offset_reg[32]} + {1'b0, repl_low[32]};
+  assign core_high = {1'b0, core_time[TW-1:32]};
+  assign core_high_dec1 = core_high - 49'd1;
+  assign core_high_dec2 = core_high - 49'd2;
+  assign repl_high      = (repl_borrow == 2'd0) ? core_high :
+                          (repl_borrow == 2'd1) ? core_high_dec1 : core_high_dec2;
+
+  always @(posedge clk) begin
+    repl_offset_reg  <= PIPE_OFFSET + {1'b0, cfg_latcomp};
+    repl_base_reg    <= repl_high[48] ? {TW{1'b0}} : {repl_high[47:0], repl_low[31:0]};
+    repl_hold_reg    <= repl_base_reg;
+    clamp_hi_lt_reg  <= repl_base_reg[79:48] < last_time_next[79:48];
+    clamp_hi_eq_reg  <= repl_base_reg[79:48] == last_time_next[79:48];
+    clamp_mid_lt_reg <= repl_base_reg[47:16] < last_time_next[47:16];
+    clamp_mid_eq_reg <= repl_base_reg[47:16] == last_time_next[47:16];
+    clamp_lo_lt_reg  <= repl_base_reg[15:0] < last_time_next[15:0];
+  end
+
+  assign repl_clamp = clamp_hi_lt_reg ||
+      (clamp_hi_eq_reg && (clamp_mid_lt_reg || (clamp_mid_eq_reg && clamp_lo_lt_reg)));
+  assign repl_time = repl_clamp ? last_time_reg : repl_hold_reg;
 
   always @(posedge clk) begin
     in_entry_reg        <= s_rx_entry;
@@ -164,24 +228,28 @@ module isl_record_builder #(
   wire [       3:0] data_nbytes;
   wire              data_last;
   wire [FRAC_W-1:0] in_frac;
+  wire              in_replace;
   wire [    TW-1:0] in_time;
 
-  assign in_type     = in_entry_reg[`ISL_RXE_TYPE];
-  assign in_payload  = in_entry_reg[`ISL_RXE_PAYLOAD];
-  assign in_ctrl     = in_entry_reg[`ISL_RXE_CTRL];
-  assign is_start    = in_valid_reg && in_type == `ISL_RXT_START;
-  assign is_data     = in_valid_reg && in_type == `ISL_RXT_DATA;
-  assign is_line     = in_valid_reg && in_type == `ISL_RXT_LINE;
-  assign data_nbytes = in_ctrl[`ISL_RXD_NBYTES];
-  assign data_last   = in_ctrl[`ISL_RXD_LAST];
-  assign in_frac     = in_ctrl[`ISL_RXS_FRAC];
-  assign in_time     = (in_future || in_past) ? core_time : {in_payload, in_frac};
+  assign in_type        = in_entry_reg[`ISL_RXE_TYPE];
+  assign in_payload     = in_entry_reg[`ISL_RXE_PAYLOAD];
+  assign in_ctrl        = in_entry_reg[`ISL_RXE_CTRL];
+  assign is_start       = in_valid_reg && in_type == `ISL_RXT_START;
+  assign is_data        = in_valid_reg && in_type == `ISL_RXT_DATA;
+  assign is_line        = in_valid_reg && in_type == `ISL_RXT_LINE;
+  assign data_nbytes    = in_ctrl[`ISL_RXD_NBYTES];
+  assign data_last      = in_ctrl[`ISL_RXD_LAST];
+  assign in_frac        = in_ctrl[`ISL_RXS_FRAC];
+  assign in_replace     = in_future || in_past;
+  assign in_time        = in_replace ? repl_time : {in_payload, in_frac};
+
+  assign last_time_next = (is_start || is_line) ? in_time : last_time_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_start_ns_reg <= {`ISL_NS_W{1'b0}};
-    end else if (is_start) begin
-      last_start_ns_reg <= in_time[TW-1:FRAC_W];
+      last_time_reg <= {TW{1'b0}};
+    end else begin
+      last_time_reg <= last_time_next;
     end
   end
 
@@ -441,7 +509,7 @@ module isl_record_builder #(
       seq_count_next = seq_count_reg + 1'b1;
       rec_seq_next   = seq_count_reg;
       rec_time_next  = in_time;
-      rec_ctrl_next  = {in_ctrl[26], in_ctrl[25] | in_future | in_past, in_ctrl[24:16]};
+      rec_ctrl_next  = {in_ctrl[26], in_ctrl[25] | in_replace, in_ctrl[24:16]};
       snap_left_next = snap_use;
       caplen_next    = {LEN_W{1'b0}};
       wirelen_next   = {LEN_W{1'b0}};
@@ -836,6 +904,8 @@ module isl_record_builder #(
   );
 
   // Inputs kept for the port list of the top level
-  wire unused_inputs = &{1'b0, in_ctrl[41:24], in_ctrl[`ISL_RXS_PREEMPT], snap_round[2:0]};
+  wire unused_inputs = &{
+    1'b0, in_ctrl[41:24], in_ctrl[`ISL_RXS_PREEMPT], snap_round[2:0], entry_ctrl[41:FRAC_W]
+  };
 
 endmodule

@@ -362,6 +362,7 @@ module isl_tsn_analyzer (
                 .clk             (core_clk),
                 .rst_n           (core_rst_sync_n),
                 .core_time       (core_time),
+                .cfg_latcomp     (cfg_latcomp[p*`ISL_LATCOMP_W +: `ISL_LATCOMP_W]),
                 .cfg_apply       (cfg_apply),
                 .cfg_key         (cfg_key),
                 .cfg_snap_len    (cfg_snap_len[p*`ISL_LEN_W +: `ISL_LEN_W]),

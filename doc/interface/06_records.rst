@@ -217,3 +217,49 @@ BLD_TRUNCATED   mPackets closed as truncated, kept or not
 Every mPacket and line event that reaches the builder is exactly one of the
 following: a record handed to the lane, a dropped record, or a filtered
 mPacket.
+
+6.9 Replaced record times
+-------------------------
+
+The record builder checks the time of every START and line-event entry of its
+port. The time is replaced when either of the following holds:
+
+* Its nanoseconds exceed those of ``T`` by more than the lead bound. This
+  happens when the port time has not been acquired since a core reset
+  (section 3.4).
+* It is below ``P``, comparing all 80 bits. This happens when the port time
+  restarted after a port reset, or when a raised LATCOMP moves the stamps of
+  later mPackets back.
+
+``P`` is the time that the port's previous START or line event took in the
+builder after this rule, whether its record was kept or dropped, and 0 after a
+core reset. ``T`` is ``core_time`` in the core cycle before the one in which the
+builder takes the entry from the receive FIFO. The replacement time is
+
+``R = max(P, T - A - C)``
+
+where ``T - A - C`` counts as 0 when it is negative. ``C`` is the port's
+latency compensation as given to the record lane (section 10.7), as it was two
+core cycles before the cycle in which the entry is taken. A replaced START sets
+UNLOCKED in its record. The replaced time is used for the record, for a drop
+marker that counts it and for the port's bound (section 7).
+
+The following table gives the constants of the rule.
+
+==============  =========  ===================================================
+Constant        Value      Reason
+==============  =========  ===================================================
+Lead bound      1,024 ns   larger than any servo error of an acquired port
+``A``           32 ns      above the receive latency from the first octet at
+                           the pins to the builder, measured at 18.2 to
+                           23.0 ns with LATCOMP 0
+==============  =========  ===================================================
+
+A model at the pins can bound ``R`` without the FIFO timing. For an mPacket
+whose first data octet is at the pins at core monotonic time ``t``, ``T - A -
+C`` lies between ``t - C - 18.9 ns`` and ``t - C - 14.1 ns``, with core time
+advancing 2.56 ns per cycle. A replaced time is therefore below the time of
+every later mPacket of the port, so an mPacket whose stamp is correct is never
+replaced because of an earlier replacement, and the first one after the port
+time is acquired again carries its own time. ``R`` is also above the bound of
+section 7 for an idle port, so a replaced item is never late.

@@ -23,6 +23,9 @@ module isl_record_builder_checker #(
     input wire [    10:0] s_rel_len,
     input wire            is_start,
     input wire            is_line,
+    input wire [    79:0] in_time,
+    input wire [    79:0] last_time_reg,
+    input wire            in_replace,
     input wire            open_reg,
     input wire            p2_valid_reg,
     input wire [     2:0] dq_count_reg,
@@ -65,6 +68,17 @@ module isl_record_builder_checker #(
   a_start_between :
   assert property (@(posedge clk) disable iff (!rst_n) is_start || is_line |-> !open_reg)
   else $error("START or LINE entry inside an mPacket");
+
+  a_item_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        is_start || is_line |-> in_time >= last_time_reg)
+  else $error("item time %h below the previous item's %h", in_time, last_time_reg);
+
+  a_item_time_known :
+  assert property (@(posedge clk) disable iff (!rst_n) is_start || is_line |-> !$isunknown(
+      {in_replace, in_time}
+  ))
+  else $error("item time unknown");
 
   // -------------------------------------------------------------------------
   // Descriptors and watermark
@@ -179,6 +193,9 @@ bind isl_record_builder isl_record_builder_checker #(
     .s_rel_len     (s_rel_len),
     .is_start      (is_start),
     .is_line       (is_line),
+    .in_time       (in_time),
+    .last_time_reg (last_time_reg),
+    .in_replace    (in_replace),
     .open_reg      (open_reg),
     .p2_valid_reg  (p2_valid_reg),
     .dq_count_reg  (dq_count_reg),

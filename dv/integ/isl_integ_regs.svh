@@ -20,6 +20,7 @@ localparam int unsigned REG_PORT_BASE       = 32'h0_0100;
 localparam int unsigned REG_PORT_STRIDE     = 32'h0_0040;
 localparam int unsigned REG_PORT_CTRL       = 32'h00;
 localparam int unsigned REG_PORT_MAX_LEN    = 32'h04;
+localparam int unsigned REG_PORT_LATCOMP    = 32'h08;
 localparam int unsigned REG_PORT_SNAP_LEN   = 32'h0C;
 
 localparam int unsigned REG_BLD_BASE        = 32'h0_0400;
@@ -30,7 +31,9 @@ localparam int unsigned REG_PK_DROPS        = 32'h0_04C4;
 
 localparam int unsigned ID_VALUE            = 32'h4953_4C54;
 localparam int unsigned APPLY_GO            = 32'h1;
+localparam int unsigned APPLY_BUSY          = 32'h1;
 localparam int unsigned APPLY_PENDING       = 32'h2;
+localparam int unsigned APPLY_REFUSED       = 32'h4;
 localparam int unsigned PORT_ENABLE         = 32'h1;
 localparam int unsigned STATUS_LOCKED_SHIFT = 4;
 

@@ -32,7 +32,15 @@
 `define ISL_HD_FIRST_SEQ      31:0
 `define ISL_HD_SPAN           63:32
 
+// -----------------------------------------------------------------------------
+// Time replacement
+// -----------------------------------------------------------------------------
 // Bound on how far a first-octet time may lead core time, ns
-`define ISL_BLD_FUTURE_NS   64'd1024
+`define ISL_BLD_FUTURE_NS     64'd1024
+
+// Allowance for the receive latency from the first octet at the pins to the
+// builder, ns. The measured latency is 18.2 to 23.0 ns, so a replaced time
+// stays below the true time of the mPacket that follows it.
+`define ISL_BLD_PIPE_NS       16'd32
 
 `endif

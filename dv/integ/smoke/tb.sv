@@ -25,9 +25,14 @@ module tb;
   localparam int MIN_RECORDS = 15000;
   localparam real TIME_TOL_NS = 0.5;
   localparam real WATCHDOG_NS = 3_000_000.0;
+  localparam int DENSE_FRAMES = 60;
+  localparam int MAX_REPLACED = 16;
 
   // Port clock offsets in ppm
   real ppm[P] = '{100.0, -100.0, 40.0, -30.0};
+
+  // Latency compensation of each port, ns
+  real port_latcomp[P] = '{default: 0.0};
 
   // ===========================================================================
   // Clocks and resets
@@ -223,6 +228,7 @@ module tb;
     bit     rec_unlocked;
     bit     rec_late;
     longint rec_end_addr;
+    real    latcomp;
   } frame_t;
 
   typedef struct {
@@ -370,7 +376,8 @@ module tb;
         rec_time: 0.0,
         rec_unlocked: 0,
         rec_late: 0,
-        rec_end_addr: 0
+        rec_end_addr: 0,
+        latcomp: port_latcomp[port]
     };
     frames.push_back(f);
     g   = frames.size() - 1;
@@ -769,12 +776,12 @@ module tb;
 
     // Time against the pin time of the /S/ word
     if (w0[27]) begin
-      real err = t - (frames[g].sop_edge - t0_core + lane_offset[frames[g].lane+8] / 65536.0);
+      real err = t - (frames[g].sop_edge - t0_core + lane_offset[frames[g].lane+8] / 65536.0 - frames[g].latcomp);
       if (err < 0) err = -err;
       if (err > max_unlocked_err) max_unlocked_err = err;
       if (err > 1.0) unlocked_far++;
     end else if (!w0[26]) begin
-      real expect_t = frames[g].sop_edge - t0_core + lane_offset[frames[g].lane+8] / 65536.0;
+      real expect_t = frames[g].sop_edge - t0_core + lane_offset[frames[g].lane+8] / 65536.0 - frames[g].latcomp;
       real err = t - expect_t;
       if (err < 0) err = -err;
       if (err > max_time_err) max_time_err = err;
@@ -1097,10 +1104,84 @@ module tb;
     return n;
   endfunction
 
+  // Compensation applied at once on an idle port, after any earlier apply
+  // has settled
+  task automatic set_latcomp(input int port, input int ns);
+    int unsigned v;
+    do begin
+      repeat (200) @(posedge core_clk);
+      reg_read(REG_APPLY_STATUS, v);
+    end while (v & APPLY_BUSY);
+    reg_write(REG_PORT_BASE + REG_PORT_STRIDE * port + REG_PORT_LATCOMP, ns << 16);
+    reg_write(REG_APPLY_CMD, APPLY_GO);
+    do reg_read(REG_APPLY_STATUS, v); while (v & APPLY_PENDING);
+    check((v & APPLY_REFUSED) == 0, "LATCOMP apply refused");
+    repeat (200) @(posedge core_clk);
+    port_latcomp[port] = real'(ns);
+  endtask
+
+  // ===========================================================================
+  // Receive latency at the record builders
+  // ===========================================================================
+  // Core time when a START that kept its own time is handled, less that time,
+  // on ports without compensation. The replacement allowance must stay above
+  // it.
+  real pipe_min = 1.0e30;
+  real pipe_max = -1.0e30;
+  int  pipe_count = 0;
+
+  for (genvar gp = 0; gp < P; gp++) begin : g_pipe
+    always @(posedge core_clk) begin
+      if (dut.g_port[gp].u_record_builder.is_start && !dut.g_port[gp].u_record_builder.in_replace &&
+          !dut.g_port[gp].u_record_builder.in_ctrl[25] && dut.core_rst_sync_n &&
+          dut.g_port[gp].u_record_builder.cfg_latcomp == 0) begin
+        real delay;
+        delay = (real'(dut.g_port[gp].u_record_builder.core_time) -
+                 real'({dut.g_port[gp].u_record_builder.in_payload,
+                        dut.g_port[gp].u_record_builder.in_frac}) -
+                 real'(dut.g_port[gp].u_record_builder.cfg_latcomp)) / 65536.0;
+        if (delay < pipe_min) pipe_min = delay;
+        if (delay > pipe_max) pipe_max = delay;
+        pipe_count++;
+      end
+    end
+  end
+
+  // Records of a port reset under back-to-back frames: a leading run whose
+  // times were replaced while the port time was not acquired, then records
+  // that carry their own times, within the acquisition error
+  task automatic check_reacquired(input int first, input int count);
+    int  replaced = 0;
+    bit  acquired = 0;
+    real worst = 0.0;
+    for (int g = first; g < first + count; g++) begin
+      real err;
+      check(frames[g].seen == 1, $sformatf("frame %0d after the port reset: %s", g, fate(g)));
+      if (frames[g].seen != 1) continue;
+      err = frames[g].rec_time -
+          (frames[g].sop_edge - t0_core + lane_offset[frames[g].lane+8] / 65536.0 - frames[g].latcomp);
+      if (err < 0) err = -err;
+      if (!acquired && err > 1.0) begin
+        replaced++;
+      end else begin
+        acquired = 1;
+        if (err > worst) worst = err;
+        check(err <= 1.0, $sformatf(
+              "frame %0d after the port time was acquired again is off by %.3f ns", g, err));
+      end
+    end
+    check(replaced > 0 && replaced <= MAX_REPLACED, $sformatf(
+          "%0d records replaced after the port reset, expected 1 to %0d", replaced, MAX_REPLACED));
+    $display(
+        "MEASURE port reset under 64-octet frames: %0d records replaced, then %0d within %.3f ns of pin time",
+        replaced, count - replaced, worst);
+  endtask
+
   // ===========================================================================
   // Resets
   // ===========================================================================
-  task automatic port_reset(input int port, input int big_frame, output int first_after);
+  task automatic port_reset(input int port, input int big_frame, input int dense,
+                            output int first_after);
     // Reset in the middle of a long frame, well after its START crossed
     wait (frames[big_frame].started);
     repeat (60) @(posedge rx_clk[port]);
@@ -1112,9 +1193,14 @@ module tb;
     // Arm the release only once the synchronizer has seen the reset
     repeat (2) @(posedge rx_clk[port]);
     hold_mode[port] = 1;
-    push_frame(port, 100, 0, 20, 5, 1);
-    first_after = frames.size() - 1;
-    for (int i = 0; i < 20; i++) push_frame(port, traffic_range(64, 1518), 0, 40, 5, 1);
+    if (dense > 0) begin
+      first_after = frames.size();
+      for (int i = 0; i < dense; i++) push_frame(port, 64, 0, 12, 10, 1);
+    end else begin
+      push_frame(port, 100, 0, 20, 5, 1);
+      first_after = frames.size() - 1;
+      for (int i = 0; i < 20; i++) push_frame(port, traffic_range(64, 1518), 0, 40, 5, 1);
+    end
     repeat (18) @(posedge rx_clk[port]);
     #0.3;
     rx_rst_n[port] = 1'b1;
@@ -1278,7 +1364,7 @@ module tb;
     push_frame(2, 2000, 0, 20, 4, 1);
     big = frames.size() - 1;
     push_frame(2, 300, 0, 20, 4, 1);
-    port_reset(2, big, first_after[2]);
+    port_reset(2, big, 0, first_after[2]);
     drain(12_000.0);
     $display("INFO cut frame on port 2: %s", fate(big));
     $display("INFO first frame after the port reset: %s", fate(first_after[2]));
@@ -1286,6 +1372,35 @@ module tb;
     // No item broke its port's bound, the port reset included
     reg_read(REG_MERGE_LATE, v);
     check(v == 0, $sformatf("MERGE_LATE %0d", v));
+
+    // Port reset under back-to-back 64-octet frames that run on while the
+    // servo acquires the port time again, then a burst once it has locked.
+    // The port's compensation of 130 ns is more than the spacing of the
+    // frames, which a replaced time must not carry over to the next.
+    $display("INFO %0t: port reset under minimum-size frames, LATCOMP 130 ns", $realtime);
+    set_latcomp(1, 130);
+    push_frame(1, 1500, 0, 20, 10, 1);
+    big = frames.size() - 1;
+    port_reset(1, big, DENSE_FRAMES, first_after[1]);
+    drain(12_000.0);
+    check_reacquired(first_after[1], DENSE_FRAMES);
+    do begin
+      repeat (400) @(posedge core_clk);
+      reg_read(REG_STATUS, v);
+    end while (((v >> (STATUS_LOCKED_SHIFT + 1)) & 1) == 0 && $realtime < 800_000.0);
+    check(((v >> (STATUS_LOCKED_SHIFT + 1)) & 1) == 1, "port 1 servo lock after its reset");
+    $display("INFO %0t: port 1 locked again", $realtime);
+    begin
+      int first_locked = frames.size();
+      for (int i = 0; i < 40; i++) push_frame(1, 64, 0, 12, 11, 1);
+      drain(12_000.0);
+      for (int g = first_locked; g < frames.size(); g++)
+      check(frames[g].seen == 1 && !frames[g].rec_unlocked && !frames[g].rec_late, $sformatf(
+            "frame %0d after port 1 locked again: %s", g, fate(g)));
+    end
+    reg_read(REG_MERGE_LATE, v);
+    check(v == 0, $sformatf("MERGE_LATE %0d after the second port reset", v));
+    set_latcomp(1, 0);
 
     // Core reset alone in mid-traffic, then traffic
     $display("INFO %0t: core reset", $realtime);
@@ -1345,6 +1460,9 @@ module tb;
     check((v & DMA_STATUS_ERROR) == 0, $sformatf("DMA status 0x%08h", v));
     reg_read(REG_FIFO_OVERFLOW, v);
     check(v == 0, $sformatf("receive FIFO overflow 0x%x", v));
+    reg_read(REG_MERGE_LATE, v);
+    check(v == 0, $sformatf("MERGE_LATE %0d after the core reset", v));
+    check(late_records == 0, $sformatf("%0d records carry the late flag", late_records));
 
     $display(
         "RESULT %0d records checked (%0d frames, %0d pads, %0d builder and %0d packer drop markers), %0d buffers, %0d checks, %0d errors",
@@ -1358,6 +1476,9 @@ module tb;
     $display(
         "MEASURE record time against pin time, unlocked records: worst %.3f ns, %0d of %0d off by more than 1 ns",
         max_unlocked_err, unlocked_far, unlocked_records);
+    $display(
+        "MEASURE receive latency, first octet at the pins to core time at the record builder: %.2f to %.2f ns over %0d STARTs",
+        pipe_min, pipe_max, pipe_count);
     if (errors == 0 && records_checked >= MIN_RECORDS) $display("TEST PASSED");
     else
       $fatal(

@@ -26,37 +26,39 @@ module tb;
   localparam MIN_DROPS = 50;
   localparam MIN_WORDS = 50000;
   localparam WATCHDOG = 2000000;
+  localparam logic [79:0] PIPE_ALLOW = {64'(`ISL_BLD_PIPE_NS), 16'd0};
 
   reg clk = 0;
   always #1.28 clk = ~clk;
 
-  reg             rst_n = 0;
-  reg  [    79:0] core_time = '0;
-  logic [   63:0] now_ns = 64'd1000;
-  reg             cfg_apply = 0;
-  reg  [    63:0] cfg_key = '0;
-  reg  [    13:0] cfg_snap_len = 14'd128;
-  reg             cfg_filter_en = 0;
-  reg  [     7:0] cfg_filter_mask = '0;
-  reg             s_rx_valid = 0;
-  wire            s_rx_ready;
-  reg  [   107:0] s_rx_entry = '0;
-  reg             s_rx_src_reset = 0;
-  wire            m_desc_valid;
-  reg             m_desc_ready = 1;
-  wire [    79:0] m_desc_time;
-  wire [    11:0] m_desc_addr;
-  wire [    10:0] m_desc_len;
-  wire            wm_busy;
-  wire [    79:0] wm_time;
-  reg             s_rd_valid = 0;
-  wire            s_rd_ready;
-  reg  [     8:0] s_rd_addr = '0;
-  wire            m_rd_valid;
-  wire [   511:0] m_rd_data;
-  reg             s_rel_valid = 0;
-  reg  [    10:0] s_rel_len = '0;
-  wire [5*32-1:0] counters;
+  reg              rst_n = 0;
+  reg   [    79:0] core_time = '0;
+  logic [    63:0] now_ns = 64'd1000;
+  reg   [    31:0] cfg_latcomp = '0;
+  reg              cfg_apply = 0;
+  reg   [    63:0] cfg_key = '0;
+  reg   [    13:0] cfg_snap_len = 14'd128;
+  reg              cfg_filter_en = 0;
+  reg   [     7:0] cfg_filter_mask = '0;
+  reg              s_rx_valid = 0;
+  wire             s_rx_ready;
+  reg   [   107:0] s_rx_entry = '0;
+  reg              s_rx_src_reset = 0;
+  wire             m_desc_valid;
+  reg              m_desc_ready = 1;
+  wire  [    79:0] m_desc_time;
+  wire  [    11:0] m_desc_addr;
+  wire  [    10:0] m_desc_len;
+  wire             wm_busy;
+  wire  [    79:0] wm_time;
+  reg              s_rd_valid = 0;
+  wire             s_rd_ready;
+  reg   [     8:0] s_rd_addr = '0;
+  wire             m_rd_valid;
+  wire  [   511:0] m_rd_data;
+  reg              s_rel_valid = 0;
+  reg   [    10:0] s_rel_len = '0;
+  wire  [5*32-1:0] counters;
 
   isl_record_builder #(
       .PORT    (PORT),
@@ -65,6 +67,7 @@ module tb;
       .clk            (clk),
       .rst_n          (rst_n),
       .core_time      (core_time),
+      .cfg_latcomp    (cfg_latcomp),
       .cfg_apply      (cfg_apply),
       .cfg_key        (cfg_key),
       .cfg_snap_len   (cfg_snap_len),
@@ -92,8 +95,10 @@ module tb;
   );
 
   // Core time follows the stimulus time, so first-octet times never lead it
+  bit core_free = 0;
+
   always @(posedge clk) begin
-    if (core_time[79:16] < now_ns) core_time <= {now_ns, 16'd0};
+    if (core_time[79:16] < now_ns && !core_free) core_time <= {now_ns, 16'd0};
     else core_time <= core_time + 80'h2_8F5C;
   end
 
@@ -130,11 +135,16 @@ module tb;
   bit md_open, md_keep;
   int md_start, md_head, md_tail;
   logic [79:0] md_rec_time;
-  logic [63:0] md_last_start_ns;
+  logic [79:0] md_last_time;
   logic [79:0] md_core_d1;
   logic [79:0] md_core_d2;
+  logic [31:0] md_latcomp_d1;
+  logic [31:0] md_latcomp_d2;
+  logic [31:0] md_latcomp_d3;
   int          replaced_ahead = 0;
   int          replaced_behind = 0;
+  bit          count_tail = 0;
+  int          replaced_tail = 0;
   logic [10:0] md_rec_ctrl;
   logic [31:0] md_rec_seq, md_seq_count;
   int md_snap_left, md_caplen, md_wirelen;
@@ -187,7 +197,7 @@ module tb;
     md_head          = 0;
     md_tail          = 0;
     md_seq_count     = 0;
-    md_last_start_ns = 0;
+    md_last_time     = 0;
     md_idle          = 0;
     md_cfg_pending   = 1;
     md_cfg_key       = 0;
@@ -254,6 +264,8 @@ module tb;
     bit dropped_end;
     bit ahead;
     bit behind;
+    logic [79:0] base;
+    logic [79:0] replacement;
 
     p2_next     = 0;
     dropped_end = 0;
@@ -261,25 +273,30 @@ module tb;
     settle_now  = md_mk_settle;
     if (md_mk_settle > 0) md_mk_settle--;
     kind_type = md_in_entry[107:106];
-    payload   = md_in_entry[105:42];
-    ctrl      = md_in_entry[41:0];
-    is_start  = md_in_valid && kind_type == `ISL_RXT_START;
-    is_data   = md_in_valid && kind_type == `ISL_RXT_DATA;
-    is_line   = md_in_valid && kind_type == `ISL_RXT_LINE;
-    room      = room_words();
+    payload = md_in_entry[105:42];
+    ctrl = md_in_entry[41:0];
+    is_start = md_in_valid && kind_type == `ISL_RXT_START;
+    is_data = md_in_valid && kind_type == `ISL_RXT_DATA;
+    is_line = md_in_valid && kind_type == `ISL_RXT_LINE;
+    room = room_words();
     desc_full = (md_dq_count + md_p2_valid) >= 4;
-    close     = 0;
-    trunc     = 0;
-    chk       = ctrl[6:5];
-    code_err  = ctrl[7];
-    giant     = ctrl[8];
-    runt      = ctrl[9];
+    close = 0;
+    trunc = 0;
+    chk = ctrl[6:5];
+    code_err = ctrl[7];
+    giant = ctrl[8];
+    runt = ctrl[9];
 
     // A time more than 1,024 ns ahead of the core time two cycles back, or
-    // below the previous START, is replaced by core time, and a START is then
-    // marked unlocked
-    ahead  = payload > md_core_d2[79:16] + 64'd1024;
-    behind = payload < md_last_start_ns;
+    // below the time of the previous START or line event, is replaced. The
+    // replacement is that core time less the pipeline allowance and the
+    // latency compensation, at least 0 and at least the previous time. A
+    // replaced START is marked unlocked.
+    ahead = payload > md_core_d2[79:16] + 64'd1024;
+    behind = {payload, ctrl[15:0]} < md_last_time;
+    base   = (md_core_d2 < PIPE_ALLOW + 80'(md_latcomp_d3)) ? '0 :
+        md_core_d2 - PIPE_ALLOW - 80'(md_latcomp_d3);
+    replacement = (base < md_last_time) ? md_last_time : base;
 
     if (is_start) begin
       bit adopt;
@@ -295,12 +312,13 @@ module tb;
       md_rec_time  = {payload, ctrl[15:0]};
       md_rec_ctrl  = ctrl[26:16];
       if (ahead || behind) begin
-        md_rec_time    = core_time;
+        md_rec_time    = replacement;
         md_rec_ctrl[9] = 1'b1;
         if (ahead) replaced_ahead++;
         else replaced_behind++;
+        if (count_tail) replaced_tail++;
       end
-      md_last_start_ns = md_rec_time[79:16];
+      md_last_time = md_rec_time;
       md_snap_left = snap_clamp(md_snap);
       md_caplen    = 0;
       md_wirelen   = 0;
@@ -406,7 +424,8 @@ module tb;
     end
 
     if (is_line) begin
-      logic [79:0] line_time = (ahead || behind) ? core_time : {payload, ctrl[15:0]};
+      logic [79:0] line_time = (ahead || behind) ? replacement : {payload, ctrl[15:0]};
+      md_last_time = line_time;
       if (!md_mk_pending && !desc_full && room >= 8) begin
         record_t rec = header_record(line_time, md_head, 4);
         rec.words[0] = {line_time[15:0], 26'd0, 2'(PORT), `ISL_REC_LINE, 16'd32};
@@ -447,6 +466,15 @@ module tb;
   bit             last_desc_valid;
   record_t        packer_q        [$];
 
+  // Delayed core time and compensation, kept through resets like the unit's
+  always @(posedge clk) begin
+    md_core_d2    <= md_core_d1;
+    md_core_d1    <= core_time;
+    md_latcomp_d3 <= md_latcomp_d2;
+    md_latcomp_d2 <= md_latcomp_d1;
+    md_latcomp_d1 <= cfg_latcomp;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       model_reset();
@@ -457,8 +485,6 @@ module tb;
       record_t p2_rec;
 
       model_cycle(p2_next, p2_rec);
-      md_core_d2 = md_core_d1;
-      md_core_d1 = core_time;
 
       if (md_p2_valid) begin
         exp_q.push_back(md_p2_rec);
@@ -625,8 +651,8 @@ module tb;
   // =========================================================================
   // Stimulus
   // =========================================================================
-  int          mpackets_sent = 0;
-  int          lines_sent = 0;
+  int mpackets_sent = 0;
+  int lines_sent = 0;
 
   task automatic send(input logic [107:0] entry);
     s_rx_valid = 1;
@@ -658,7 +684,7 @@ module tb;
   endfunction
 
   task automatic send_mpacket(input int length, input int gap_max, input int cut,
-                             input longint skew = 0);
+                              input longint skew = 0);
     logic [2:0] kind = $urandom_range(0, 5);
     int         entries = (length == 0) ? 1 : (length + 7) / 8;
     bit         empty_last = (length > 0 && length % 8 == 0 && $urandom_range(0, 7) == 0);
@@ -701,6 +727,31 @@ module tb;
     end
     now_ns = now_ns + length / 3;
   endtask
+
+  // A 64-octet express frame stamped at the given time, then the idle
+  // cycles that make its wire period of 84 octets (10.5 cycles)
+  int stamped_frames = 0;
+
+  task automatic send_stamped(input logic [63:0] stamp_ns);
+    send(start_entry(stamp_ns, $urandom(), `ISL_KIND_EXPRESS, 0, 0, 0, 0, 0));
+    mpackets_sent++;
+    for (int e = 0; e < 8; e++) begin
+      logic [41:0] ctrl = '0;
+      ctrl[3:0]   = 8;
+      ctrl[4]     = (e == 7);
+      ctrl[6:5]   = `ISL_CHK_FCS;
+      ctrl[23:10] = 64;
+      send({`ISL_RXT_DATA, {$urandom(), $urandom()}, ctrl});
+    end
+    idle(1 + stamped_frames % 2);
+    stamped_frames++;
+  endtask
+
+  // First-octet time of a frame whose START is presented now, for a port
+  // with the given compensation and a receive latency of 18 to 24 ns
+  function automatic logic [63:0] true_stamp(input int latcomp_ns);
+    return core_time[79:16] - 64'($urandom_range(18, 24)) - 64'(latcomp_ns);
+  endfunction
 
   task automatic send_line();
     logic [41:0] ctrl = {$urandom(), $urandom()};
@@ -772,6 +823,8 @@ module tb;
   // Sequence
   // -------------------------------------------------------------------------
   int drops_total = 0;
+  int cascade_rounds = 0;
+  int errors_before_cascade = 0;
 
   initial begin
     repeat (5) @(posedge clk) #0.1;
@@ -879,7 +932,8 @@ module tb;
     for (int n = 0; n < 20; n++) begin
       send_mpacket(random_length(), 1, -1);
       send_mpacket(random_length(), 1, -1,
-                   longint'(core_time[79:16]) - longint'(now_ns) + 1100 + $urandom_range(0, 100000));
+                   longint'(core_time[79:16]) - longint'(now_ns) + 1100 + $urandom_range(0, 100000
+                   ));
       idle($urandom_range(0, 3));
       send_mpacket(random_length(), 1, -1, -longint'($urandom_range(1, 100000)));
       traffic(2, 1);
@@ -887,6 +941,47 @@ module tb;
     now_ns = core_time[79:16] + 64'd2000;
     traffic(20, 1);
     drain();
+
+    // Replaced times followed by back-to-back 64-octet frames, with the
+    // compensation at 0 and at 130 ns. Core time runs free and every frame
+    // is stamped as a port would stamp it, except those that stand for a port
+    // time that restarted, one not yet acquired, or a raised compensation.
+    // Frames after the replaced ones keep their own times.
+    core_free = 1;
+    errors_before_cascade = errors;
+    for (int round = 0; round < 6; round++) begin
+      int latcomp_ns = (round % 2 == 0) ? 0 : 130;
+      int replaced_before;
+      cfg_latcomp = latcomp_ns << 16;
+      idle(4);
+      for (int n = 0; n < 10; n++) send_stamped(true_stamp(latcomp_ns));
+      replaced_before = replaced_ahead + replaced_behind;
+      case (round / 2)
+        0: for (int n = 0; n < 3; n++) send_stamped(64'd5000 + 64'(27 * n));
+        1: for (int n = 0; n < 3; n++) send_stamped(core_time[79:16] + 64'd5000);
+        default: begin
+          cfg_latcomp = (latcomp_ns + 100) << 16;
+          for (int n = 0; n < 6; n++) send_stamped(true_stamp(latcomp_ns + 100));
+          latcomp_ns += 100;
+        end
+      endcase
+      for (int n = 0; n < 10; n++) send_stamped(true_stamp(latcomp_ns));
+      count_tail = 1;
+      for (int n = 0; n < 30; n++) send_stamped(true_stamp(latcomp_ns));
+      idle(2);
+      count_tail = 0;
+      if (replaced_ahead + replaced_behind == replaced_before)
+        fail($sformatf("cascade round %0d: nothing replaced", round));
+      cascade_rounds++;
+    end
+    cfg_latcomp = 0;
+    drain();
+    if (replaced_tail != 0)
+      fail($sformatf("%0d frames replaced after a replacement", replaced_tail));
+    $display("RESULT record_builder: %0d mismatches in the cascade rounds",
+             errors - errors_before_cascade);
+    core_free = 0;
+    now_ns = core_time[79:16] + 64'd100;
 
     // Mixed load with everything at once
     slow_reader = 1;
@@ -907,11 +1002,15 @@ module tb;
         drops_at_start, drops_at_end, drops_of_lines, saturated_spans);
     $display("RESULT record_builder: first-octet times replaced, ahead %0d, behind %0d",
              replaced_ahead, replaced_behind);
+    $display(
+        "RESULT record_builder: %0d cascade rounds, %0d stamped frames, %0d replaced among those that follow",
+        cascade_rounds, stamped_frames, replaced_tail);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     if (checked_records < MIN_RECORDS || checked_words < MIN_WORDS || checked_markers < 5 ||
             line_records == 0 || trunc_records == 0 || total_drops < MIN_DROPS ||
             total_filtered == 0 || resets_done < 4 || drops_at_end == 0 || drops_of_lines == 0 ||
-            saturated_spans == 0 || replaced_ahead < 20 || replaced_behind < 20)
+            saturated_spans == 0 || replaced_ahead < 20 || replaced_behind < 20 ||
+            cascade_rounds < 6)
       $fatal(1, "TEST FAILED: too few checks");
     $display("TEST PASSED");
     $finish;
