@@ -104,12 +104,18 @@ entry.
 ``isl_async_fifo`` takes both resets. Each reset reaches the other side through
 a reset synchronizer, so either reset zeroes the pointers of both sides before
 either side leaves reset, and no flush handshake is needed.
-``wr_open`` is high while the write side accepts entries. It is low while the
-write side is in reset, which lasts three write clock edges past the end of a
-core reset, and the receiver then discards its input and resumes at the next
-``/S/``. ``m_src_reset`` is high while the read side is in reset, which lasts
-three core clock edges past the end of a receive reset. The record builder
-closes an open record as truncated when it sees it. ``wr_overflow`` pulses for
+The other side's reset clears the pointers at once, while ``wr_open``,
+``m_valid`` and ``m_src_reset`` see it through two more flops of their own
+clock, because they feed flops without reset.
+``wr_open`` is high while the write side accepts entries. It falls two write
+clock edges after a core reset is asserted (three if the first flop misses it)
+and rises five write clock edges past the end of the core reset. Entries taken
+after the core reset is asserted are lost with it. The receiver discards its input while
+``wr_open`` is low and resumes at the next ``/S/``. ``m_src_reset`` is high
+from two core clock edges after a receive reset is asserted (or three) until
+five core clock edges past its end, and ``m_valid`` is low from the first core
+clock edge after the receive reset is asserted. The record builder closes an
+open record as truncated when it sees ``m_src_reset``. ``wr_overflow`` pulses for
 an entry that found the FIFO full, which the rates never allow.
 
 3.4 Servo crossing
@@ -150,6 +156,13 @@ treated as a full buffer.
 The time of a frame record is the first-octet time, that of a line-event record
 the first time of its run, and that of a drop marker the time of the last record
 it counts.
+
+The builder replaces a START or line-event time that runs ahead of core time or
+below the port's previous item, as Capture Records, section 6.9 of the
+specification gives. The replacement is built from ``core_time`` less a fixed
+allowance and ``cfg_latcomp``, the port's compensation as the merger uses it,
+and is never below the previous item's time, so descriptors stay in order and
+above the merger's bound for an idle port.
 
 4.3 Watermarks
 --------------

@@ -58,11 +58,21 @@ access or an mPacket presented in the first cycle after a reset ends is served.
 
 Each port's receive FIFO carries its receive entries from the receive domain to
 the core. Its write side accepts entries from the first receive cycle after the
-receive reset ends, and from the fourth receive clock edge after a core reset
+receive reset ends, and from the sixth receive clock edge after a core reset
 ends. Entries in the FIFO when either side is reset are discarded, and the
 pointers of both sides restart together, so no entry is read twice. The receiver
 discards its input while the write side is closed and resumes at the next
 ``/S/``.
+
+A reset of one side clears the other side's pointers at that side's first clock
+edge, but reaches its outputs through two synchronizer flops of its own clock.
+After a core reset is asserted, the write side therefore still accepts entries
+at the first two receive clock edges (three when the first flop misses the
+reset), and those entries are discarded with the reset. After a port reset is
+asserted, the record builder takes no entry after the first core clock edge.
+The FIFO signals the reset to the builder from the second core clock edge (or
+the third) until the fifth core clock edge after the port reset ends, and the
+builder then closes an open mPacket as truncated (section 6.7).
 
 3.4 Time counters and the unlocked flag
 ---------------------------------------
@@ -75,10 +85,7 @@ record header.
 
 Until the servo has acquired a port again, its first-octet times can be far
 from the core time. After a core reset alone the port time runs ahead, and after
-a port reset it restarts from 0. The record builder therefore replaces the time
-of an mPacket or line event by the core time at which its entry is taken when
-the time is more than 1,024 ns ahead of that core time, or below the time of the
-port's previous mPacket. A replaced mPacket time also sets the time-unlocked
-flag of its record. The port's records stay in non-decreasing time in both
-cases. The lock state of every port is readable in the STATUS register
-(section 10.5) and SRV_STATUS (section 11.6).
+a port reset it restarts from 0. The record builder replaces such times as
+section 6.9 describes, so the port's records stay in non-decreasing time. The
+lock state of every port is readable in the STATUS register (section 10.5) and
+SRV_STATUS (section 11.6).

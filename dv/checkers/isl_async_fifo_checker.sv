@@ -22,7 +22,9 @@ module isl_async_fifo_checker #(
     input wire             rd_take,
     input wire             rd_empty,
     input wire [ ADDR_W:0] wr_bin_reg,
-    input wire [ ADDR_W:0] rd_gray_sync
+    input wire [ ADDR_W:0] rd_gray_sync,
+    input wire             peer_rd_rst_n,
+    input wire             peer_wr_rst_n
 );
 
   localparam PTR_W = ADDR_W + 1;
@@ -53,6 +55,11 @@ module isl_async_fifo_checker #(
   ))
   else $error("wr_overflow without a write into a full FIFO");
 
+  a_wr_closes :
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+        !peer_rd_rst_n ##1 !peer_rd_rst_n |=> !wr_open)
+  else $error("write side still open two edges into a read-side reset");
+
   a_fill_bound :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n) PTR_W'(wr_bin_reg - gray_to_bin(
       rd_gray_sync
@@ -76,8 +83,19 @@ module isl_async_fifo_checker #(
 
   a_valid_held :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-        m_valid && !m_ready |=> m_valid || m_src_reset)
+        m_valid && !m_ready |=> m_valid || m_src_reset || !peer_wr_rst_n)
   else $error("m_valid dropped without a transfer or flush");
+
+  a_flush_follows :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+        !peer_wr_rst_n ##1 !peer_wr_rst_n |=> m_src_reset)
+  else $error("no flush two edges into a write-side reset");
+
+  a_flush_cause :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) m_src_reset |-> !$past(
+      peer_wr_rst_n, 2
+  ))
+  else $error("flush without a write-side reset");
 
   a_data_held :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
@@ -100,21 +118,23 @@ bind isl_async_fifo isl_async_fifo_checker #(
     .WIDTH (WIDTH),
     .ADDR_W(ADDR_W)
 ) u_checker (
-    .wr_clk      (wr_clk),
-    .wr_rst_n    (wr_rst_n),
-    .s_valid     (s_valid),
-    .wr_open     (wr_open),
-    .wr_overflow (wr_overflow),
-    .wr_accept   (wr_accept),
-    .wr_full     (wr_full),
-    .rd_clk      (rd_clk),
-    .rd_rst_n    (rd_rst_n),
-    .m_valid     (m_valid),
-    .m_ready     (m_ready),
-    .m_data      (m_data),
-    .m_src_reset (m_src_reset),
-    .rd_take     (rd_take),
-    .rd_empty    (rd_empty),
-    .wr_bin_reg  (wr_bin_reg),
-    .rd_gray_sync(rd_gray_sync)
+    .wr_clk       (wr_clk),
+    .wr_rst_n     (wr_rst_n),
+    .s_valid      (s_valid),
+    .wr_open      (wr_open),
+    .wr_overflow  (wr_overflow),
+    .wr_accept    (wr_accept),
+    .wr_full      (wr_full),
+    .rd_clk       (rd_clk),
+    .rd_rst_n     (rd_rst_n),
+    .m_valid      (m_valid),
+    .m_ready      (m_ready),
+    .m_data       (m_data),
+    .m_src_reset  (m_src_reset),
+    .rd_take      (rd_take),
+    .rd_empty     (rd_empty),
+    .wr_bin_reg   (wr_bin_reg),
+    .rd_gray_sync (rd_gray_sync),
+    .peer_rd_rst_n(peer_rd_rst_n),
+    .peer_wr_rst_n(peer_wr_rst_n)
 );

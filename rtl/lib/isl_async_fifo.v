@@ -36,11 +36,20 @@ module isl_async_fifo #(
   // therefore zeroes the pointers of both sides before either side leaves
   // reset, and the peer reset holds a side three edges past the other side's
   // reset, so neither side can see a stale pointer and no flush handshake is
-  // needed. Both sides accept transfers in their first cycle out of reset.
+  // needed.
+  //
+  // The peer reset falls at any time, so it resets only the pointers and
+  // their synchronizers. The outputs use a copy passed through two more flops
+  // of their own clock, because they feed flops without reset. A side then
+  // closes two or three edges after the peer reset arrives. Words written in
+  // those cycles are lost with the reset, and no word is read after the
+  // pointers are cleared.
   wire peer_rd_rst_n;
   wire peer_wr_rst_n;
   wire wr_side_rst_n;
   wire rd_side_rst_n;
+  wire wr_peer_up;
+  wire rd_peer_up;
 
   isl_reset_sync u_rd_rst_to_wr (
       .clk      (wr_clk),
@@ -56,6 +65,24 @@ module isl_async_fifo #(
 
   assign wr_side_rst_n = wr_rst_n && peer_rd_rst_n;
   assign rd_side_rst_n = rd_rst_n && peer_wr_rst_n;
+
+  isl_sync2 #(
+      .WIDTH(1)
+  ) u_wr_peer_up (
+      .clk  (wr_clk),
+      .rst_n(1'b1),
+      .d    (peer_rd_rst_n),
+      .q    (wr_peer_up)
+  );
+
+  isl_sync2 #(
+      .WIDTH(1)
+  ) u_rd_peer_up (
+      .clk  (rd_clk),
+      .rst_n(1'b1),
+      .d    (peer_wr_rst_n),
+      .q    (rd_peer_up)
+  );
 
   // -------------------------------------------------------------------------
   // Pointers and handshake
@@ -137,9 +164,7 @@ module isl_async_fifo #(
     end
   end
 
-  // Both sides close in the first cycle of a reset, before the registers
-  // see it, because the reset synchronizers assert at any time.
-  assign wr_open     = wr_side_rst_n;
+  assign wr_open     = wr_rst_n && wr_peer_up;
   assign wr_overflow = wr_overflow_reg;
 
   // =========================================================================
@@ -179,7 +204,7 @@ module isl_async_fifo #(
     end
   end
 
-  assign m_valid     = rd_side_rst_n && !rd_empty;
-  assign m_src_reset = !rd_side_rst_n;
+  assign m_valid     = rd_rst_n && rd_peer_up && !rd_empty;
+  assign m_src_reset = !rd_peer_up;
 
 endmodule

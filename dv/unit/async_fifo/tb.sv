@@ -73,15 +73,16 @@ module tb;
   // Scoreboard
   // -------------------------------------------------------------------------
   // Every word carries a unique tag and the reset generation it was written
-  // in. A reset of either side starts a new generation, and words of an older
-  // generation may be lost but never read once the read side has seen the
-  // flush.
+  // in. A reset of either side starts a new generation, which the writer
+  // takes up once it sees its side closed. Words of an older generation may
+  // be lost but never read once the read side has seen the flush, and every
+  // word of the newest generation is read exactly once.
   typedef struct {
     int unsigned tag;
     int unsigned gen;
   } word_t;
 
-  word_t       accepted               [$];
+  word_t       accepted                [$];
   int unsigned generation = 0;
   int unsigned min_gen = 0;
   int unsigned next_tag = 1;
@@ -99,6 +100,7 @@ module tb;
   bit          pending_valid = 0;
   word_t       pending_word;
   int          fill_mode = 0;
+  int unsigned writer_gen = 0;
 
   function automatic [WIDTH-1:0] make_word(int unsigned tag, int unsigned gen);
     logic [WIDTH-1:0] word;
@@ -110,8 +112,8 @@ module tb;
     return word;
   endfunction
 
-  // Writer: presents a word in most cycles, including every cycle in reset
-  // and the first cycle after it.
+  // Writer: presents a word in most cycles, and in every cycle while its
+  // side is closed, so also in the first cycle after it opens again.
   always @(posedge wr_clk) begin
     if (pending_valid) begin
       if (wr_overflow) overflows++;
@@ -122,14 +124,31 @@ module tb;
       pending_valid <= 1;
       pending_word  <= '{tag: s_data[TAG_W-1:0], gen: s_data[TAG_W+GEN_W-1:TAG_W]};
     end
-    if (traffic_on && (!wr_rst_n || $urandom_range(0, 99) < 92)) begin
+    if (!wr_open) writer_gen = generation;
+    if (traffic_on && (!wr_open || $urandom_range(0, 99) < 92)) begin
       s_valid  <= 1;
-      s_data   <= make_word(next_tag, generation);
+      s_data   <= make_word(next_tag, writer_gen);
       next_tag <= next_tag + 1;
     end else begin
       s_valid <= 0;
     end
   end
+
+  // First access after each reset. The first word written in the first
+  // cycle the write side is open again is followed to its read.
+  reg          wr_rst_d = 0;
+  reg          rd_rst_d = 0;
+  reg          wr_open_d = 0;
+  int unsigned first_tags          [$];
+  int          reopens = 0;
+  int          first_words = 0;
+  int          first_reads = 0;
+  bit          reopen_count_on = 0;
+  int          reopen_edges = 0;
+  bit          reopen_closed = 0;
+  int          reset_events = 0;
+  int          reopen_min = 1000;
+  int          reopen_max = 0;
 
   // Reader with phases of backpressure that fill the FIFO
   always @(posedge rd_clk) begin
@@ -167,6 +186,12 @@ module tb;
         errors++;
         $display("ERROR %0t: word tag %0d read but never accepted", $time, tag);
       end
+      foreach (first_tags[i])
+      if (first_tags[i] == tag) begin
+        first_reads++;
+        first_tags.delete(i);
+        break;
+      end
     end
     if (rd_rst_n)
       case (fill_mode)
@@ -176,12 +201,29 @@ module tb;
       endcase
   end
 
-  // First access after each reset
-  reg wr_rst_d = 0;
-  reg rd_rst_d = 0;
   always @(posedge wr_clk) begin
-    wr_rst_d <= wr_rst_n;
+    wr_rst_d  <= wr_rst_n;
+    wr_open_d <= wr_open;
+    if (wr_open && !wr_open_d && traffic_on) begin
+      reopens++;
+      if (s_valid) begin
+        first_words++;
+        first_tags.push_back(s_data[TAG_W-1:0]);
+      end
+    end
     if (wr_rst_n && !wr_rst_d && s_valid) first_cycle_writes++;
+
+    // Write edges from the end of a read-side reset alone to the first edge
+    // that takes a word
+    if (reopen_count_on) begin
+      reopen_edges++;
+      if (!wr_open) reopen_closed = 1;
+      if (wr_open && reopen_closed) begin
+        reopen_count_on = 0;
+        if (reopen_edges < reopen_min) reopen_min = reopen_edges;
+        if (reopen_edges > reopen_max) reopen_max = reopen_edges;
+      end
+    end
 
     // After a write-side reset alone, a write in its first cycle is taken
     if (wr_rst_n && !wr_rst_d && s_valid && rd_up_cycles > 8) begin
@@ -200,6 +242,7 @@ module tb;
   // -------------------------------------------------------------------------
   task automatic reset_write_side();
     @(posedge wr_clk);
+    reopen_count_on = 0;
     generation++;
     wr_rst_n <= 0;
     repeat ($urandom_range(1, 6)) @(posedge wr_clk);
@@ -207,13 +250,19 @@ module tb;
     resets_wr++;
   endtask
 
-  task automatic reset_read_side();
+  task automatic reset_read_side(input bit alone);
     @(posedge rd_clk);
     generation++;
     rd_rst_n <= 0;
     repeat ($urandom_range(1, 6)) @(posedge rd_clk);
     rd_rst_n <= 1;
     resets_rd++;
+    if (alone) begin
+      #0.01;
+      reopen_edges    = 0;
+      reopen_closed   = 0;
+      reopen_count_on = 1;
+    end
   endtask
 
   initial begin
@@ -233,14 +282,16 @@ module tb;
       end
       repeat ($urandom_range(2000, 5000)) @(posedge rd_clk);
       if (round % 2 == 0) reset_write_side();
-      else reset_read_side();
+      else reset_read_side(1);
+      reset_events++;
     end
 
     // Both at once, then drain
     fork
       reset_write_side();
-      reset_read_side();
+      reset_read_side(0);
     join
+    reset_events++;
     fill_mode = 0;
     repeat (3000) @(posedge rd_clk);
     traffic_on = 0;
@@ -261,14 +312,39 @@ module tb;
              first_cycle_writes, first_cycle_reads);
     $display("RESULT async_fifo: first-cycle writes after a write reset alone taken %0d of %0d",
              first_cycle_accepts, first_cycle_alone);
+    $display(
+        "RESULT async_fifo: %0d reopenings, %0d words written in the first open cycle, %0d of them read",
+        reopens, first_words, first_reads);
+    $display(
+        "MEASURE async_fifo: a read-side reset alone reopens the write side at write edge %0d to %0d after it ends",
+        reopen_min, reopen_max);
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     if (reads < MIN_READS) $fatal(1, "TEST FAILED: %0d reads, minimum %0d", reads, MIN_READS);
     if (resets_wr + resets_rd < MIN_RESETS) $fatal(1, "TEST FAILED: too few resets");
     if (overflows == 0) $fatal(1, "TEST FAILED: full FIFO never reached");
     if (first_cycle_writes < resets_wr) $fatal(1, "TEST FAILED: missing first-cycle writes");
+    if (reopens < reset_events || first_words != reopens || first_reads != first_words)
+      $fatal(
+          1,
+          "TEST FAILED: %0d reopenings, %0d first words, %0d read",
+          reopens,
+          first_words,
+          first_reads
+      );
+    if (reopen_min != 6 || reopen_max != 6)
+      $fatal(
+          1,
+          "TEST FAILED: write side reopened at edge %0d to %0d after a read-side reset",
+          reopen_min,
+          reopen_max
+      );
     if (first_cycle_alone < 4 || first_cycle_accepts != first_cycle_alone)
-      $fatal(1, "TEST FAILED: %0d of %0d writes in the first cycle after a write reset taken",
-             first_cycle_accepts, first_cycle_alone);
+      $fatal(
+          1,
+          "TEST FAILED: %0d of %0d writes in the first cycle after a write reset taken",
+          first_cycle_accepts,
+          first_cycle_alone
+      );
     $display("TEST PASSED");
     $finish;
   end
