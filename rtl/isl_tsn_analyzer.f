@@ -20,6 +20,8 @@ rtl/isl_event_merger.v
 rtl/isl_port_time.v
 rtl/isl_pps.v
 rtl/isl_record_buffer.v
+rtl/isl_record_space.v
+rtl/isl_record_time.v
 rtl/isl_record_builder.v
 rtl/isl_record_copier.v
 rtl/isl_regs.v

@@ -1,6 +1,8 @@
 +incdir+rtl/include
 rtl/lib/isl_ram_sp.v
 rtl/isl_record_buffer.v
+rtl/isl_record_space.v
+rtl/isl_record_time.v
 rtl/isl_record_builder.v
 dv/models/fakeram7_256x256.v
 dv/checkers/isl_record_builder_checker.sv
