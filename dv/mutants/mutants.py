@@ -81,7 +81,10 @@ def unit_test_for(path):
         rtl_entries = [entry for entry in entries if entry.startswith("rtl/")]
         if path in rtl_entries and (best is None or len(rtl_entries) < best[1]):
             best = (unit, len(rtl_entries))
-    return "test-unit-" + best[0] if best else ""
+    if best:
+        return "test-unit-" + best[0]
+    # Logic that only the whole design exercises falls to the integration test.
+    return "test-integ-smoke"
 
 
 def expression_span(text):
@@ -101,8 +104,11 @@ def mutate(text):
     start, stop = span
     body = text[start:stop]
     for name, pattern, replacement in OPERATORS:
-        match = re.search(pattern, body)
-        if match:
+        for match in re.finditer(pattern, body):
+            # Arithmetic inside a select only moves a bit range, so it is passed over.
+            depth = body[: match.start()].count("[") - body[: match.start()].count("]")
+            if depth > 0 and name in ("plus-to-minus", "minus-to-plus"):
+                continue
             new_body = body[: match.start()] + replacement + body[match.end():]
             return name, text[:start] + new_body + text[stop:]
     return None
