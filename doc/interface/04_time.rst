@@ -121,7 +121,8 @@ core increment by feed-forward within two servo samples (section 4.7).
 --------
 
 The output is described in section 11.5. Outside a search for the next second,
-its rise is exact to the core cycle.
+its rise is exact to the core cycle. ``pps_out`` is low during a core reset and
+stays low until the output is enabled.
 
 ``pps_in`` passes through a two-flop synchronizer, and each rising edge that
 arrives while PPS_IN_EN is set is captured. The capture is the core time of the

@@ -562,7 +562,7 @@
         core_rst_n = 1'b0;
         rb_valid = 1'b0;
         wait_cycles(5);
-        check(!step_pending && !rb_ack && !irq && !act_valid, "outputs quiet in reset");
+        check(!step_pending && !rb_ack && !irq && !act_valid && !pps_out, "outputs quiet in reset");
         model_offset = 0;
         model_epoch = 0;
         pend_valid = 1'b0;
