@@ -1,0 +1,296 @@
+===================================
+Islander-TSN Top-Level Verification
+===================================
+
+1 Testbench
+===========
+
+The top-level testbench (``tb_top``) drives the four receive ports, the
+register slave and the host write master of ``isl_tsn_analyzer`` and checks
+every record that reaches host memory against a transaction-level reference
+model written in C from the interface specification. The model and the tests
+were written without reading the RTL.
+
+The following table lists the parts of the testbench.
+
+=======================  ===================================  ===============================================
+Part                     File                                 Function
+=======================  ===================================  ===============================================
+PCS model                ``dv/top/isl_pcs_model.sv``          one per port, own receive clock at a set ppm
+                                                              offset and phase, lane placement from exact times
+host memory              ``dv/top/isl_axi_mem.sv``            AXI4 write slave, random ``wready`` and
+                                                              ``awready``, responses after a random delay,
+                                                              error injection on a chosen burst
+testbench                ``dv/top/tb_top.sv``                 register driver, host software, ring reader,
+                                                              stimulus and tests
+reference model          ``dv/model/isl_model.c``             receiver, record and ring model, DPI-C
+frame templates          ``dv/tests/cases/frames.hex``        written by ``dv/tests/gen_frames.py``
+ring to pcapng           ``dv/scripts/ring2pcapng.py``        converts a ring dump and runs tshark on it
+register macros          ``dv/scripts/regs2svh.py``           turns the C register header into SystemVerilog
+                                                              macros at build time
+=======================  ===================================  ===============================================
+
+1.1 Stimulus
+------------
+
+Each PCS model keeps a queue of bursts of lane symbols, each with its start
+slot. A slot is one lane of one word, and slot ``8w + i`` is lane ``i`` of the
+word sampled at rising edge ``w`` of the port clock, so its time is the edge
+time plus ``i`` eighths of the port period. Edge times are computed in real
+numbers in a 1 fs time unit, so a clock at +100 ppm keeps its exact period over
+any run. A test either appends mPackets back to back (11 idle slots after each
+``/T/``, which is line rate) or asks for a first data octet at an exact time,
+and the mPacket is then placed on the nearest lane.
+
+Frames come from the templates (Ethernet II, single and stacked VLAN, IPv4,
+IPv6, UDP, PTP over Ethernet and UDP, R-TAG) padded with random octets to the
+wanted length, and the FCS is computed with zlib's CRC-32 through the model.
+Preempted frames are cut into a start fragment and up to three continuations,
+each of at least 64 octets with its mCRC, and express frames are placed between
+the fragments. Errors are bad check octets, ``/E/`` among the data octets,
+``/E/`` before ``/T/``, bad preamble, runts, giants, error runs and fault
+ordered sets.
+
+1.2 Reference model
+-------------------
+
+Every burst that a PCS model queues is also handed to the model with the exact
+time of its first slot. The model delineates and classifies it as section 5 of
+the interface specification gives (code table, preamble, check octets with the
+running CRC of the open preemptable frame, runt, giant, code error, fragment
+break), and computes the expected record with its monotonic and linear time,
+epoch and captured data. Line events are decoded from error and ordered-set
+bursts.
+
+Records are checked in ring order. A frame or line record is matched with the
+next expected record of its port within the time tolerance, and every header
+field, the captured octets, the zero padding and the advance of SEQ are
+compared. Records whose time is flagged unlocked or late are matched on their
+content among the next expected records of the port. The ring is checked to be
+non-decreasing in (epoch, time), with equal keys in ascending port order.
+Builder drop markers take the port's next expected records, packer drop markers
+are collected, and at the end every expected record that is neither matched
+nor lost to a reset must lie within a packer marker, and the counts must agree.
+Time-step markers are checked for epoch, instant and offset change.
+
+The interface specification fixes the time that a counter value stands for
+only to within one core cycle. The model therefore takes the difference between
+the first locked record and its exact first-octet time as a constant and holds
+every later record to it within 2 ns (1.5 ns in the timing tests). The abstime
+test requires the constant itself to be within 3 ns.
+
+1.3 Host software
+-----------------
+
+The testbench sets up the ring as software would: CLEAR, BUF_SIZE, the
+completion ring of 256 entries at ``0x1_0000_0000``, 256 descriptors at
+``0x2_0000_0000 + 1 MiB x i``, DESC_PROD, RUN and CAPTURE_EN. It polls the
+completion ring in host memory by PHASE, parses each buffer up to OCTETS, checks
+RECORDS, FIRST, LAST, the descriptor order, the PAD rules and that no line
+after OCTETS was written, hands every record to the model, clears the buffer
+and posts its descriptor again. After an error completion it waits for HALTED
+and restarts the DMA, and the first record of the next buffer must then be a
+DMA error drop marker.
+
+2 Tests
+=======
+
+Every test is a make target with a fixed seed and passes only when the
+simulator exits 0 and the log holds ``TEST PASSED``, which the testbench prints
+only with no mismatch and more checks than the test's minimum.
+
+The following table lists the tests.
+
+=========================  ==================================================  ==================
+Target                     What it checks                                      Covers
+=========================  ==================================================  ==================
+``test-top-selftest``      model decoding of known mPackets, record matching   environment
+                           that fails on a wrong field, PCS lane placement at
+                           four clock offsets against a wire monitor, memory
+                           model with an error burst (no design)
+``test-top-smoke``         one frame per port, every field against the model   capture path
+``test-top-throughput``    four ports at line rate for 20 us, 64 to 9,216      line-rate target,
+                           octets with 65-octet frames in half the traffic,    DR-13
+                           preempted frames with express frames between
+                           fragments, snap 128, 80 % acceptance, responses
+                           within 2 us, 4 KiB buffers, no drop
+``test-top-timing``        identical frames at one instant on four ports at    timestamp target,
+                           +100, -100, +50 and +25 ppm after 100 us, the       DR-12
+                           +/-100 ppm pair within 1.0 ns
+``test-top-timing-sweep``  the same at +10, 0, -10 and -25 ppm, every pair     DR-12
+                           within 1.0 ns
+``test-top-silent``        three ports at line rate and one silent, no stall   corner case,
+                           and no loss                                         DR-06 watermarks
+``test-top-tie``           identical frames at one instant on ports with       DR-06
+                           identical clocks, ring order of equal keys
+``test-top-step``          a backward and a forward step with line-rate        DR-08
+                           traffic, markers, epochs and linear times
+``test-top-bufends``       record sizes from 40 to 160 octets meeting every    DR-04
+                           buffer end, every pad length seen
+``test-top-timer``         timer close of a nearly empty 1 MiB buffer, then    DR-04
+                           line rate with no loss
+``test-top-axierr``        SLVERR on a middle data burst under load, error     DR-07
+                           completion, restart, marker first, exactly once
+``test-top-reset-port``    each port reset alone in mid-frame, an mPacket in   DR-10
+                           the first cycle after each reset, exactly once
+``test-top-reset-core``    core reset alone under traffic, a register read in  DR-10
+                           the first cycle after it, exactly once afterwards
+``test-top-abstime``       monotonic time against the end of the core reset,   time base
+                           through ``pps_out`` and the timestamp constant
+``test-top-bigrec``        records longer than a 4 KiB buffer dropped with     staging drops
+                           staging markers
+``test-top-lines``         line events of every kind, and none reported        line events
+                           before a port has taken its configuration
+``test-top-stall``         host memory stops taking beats for 25.6 us at line  staging drops,
+                           rate, drops counted by the packer and not by the    exactly once
+                           builders
+``test-top-clockloss``     a receive clock stops for 10 us in mid-frame, the   truncation,
+                           frame is closed as truncated and reception resumes  exactly once
+                           after a ``/T/``
+``test-top-config``        capture filter with two masks, latency              capture filter,
+                           compensation of 0.5 to 1,000 ns, maximum length     timestamps
+                           1,000 with giants, 20 % errors, BLD_FILTERED
+``test-top-random``        random traffic, errors, line events, clock          all
+                           offsets, snap, buffer size and backpressure on
+                           three seeds
+``test-top-pcapng``        every template frame captured whole, the ring       capture format
+                           converted to pcapng and every frame decoded by
+                           tshark
+=========================  ==================================================  ==================
+
+The worst-case phase of ``test-top-throughput`` sends 60 us of 65-octet express
+frames and short preempted frames (two fragments with a 65-octet express frame
+between them) on every port at line rate, and then 20 us of frames from 64 to
+9,216 octets. The timing tests settle for 100 us after the core reset and then
+send 40 identical frames at one instant on all four ports, 500 ns apart.
+
+2.1 Environment checks
+----------------------
+
+``test-top-selftest`` runs without the design. It decodes known mPackets in
+the model (FCS, bad FCS, a preempted frame with mCRC and an express frame
+between fragments, a fragment-count break, a start with preemption off),
+feeds encoded records through the checker and requires that a record with a
+wrong field raises errors, compares 240 mPackets of the four PCS models with a
+wire monitor at +100, -100, +37.5 and 0 ppm to within 2 fs of their slot times,
+and drives 40 bursts into the memory model with an error on burst 17.
+
+2.2 Spec questions and assumptions
+----------------------------------
+
+The following table lists where the interface specification left a choice and
+what the model assumes.
+
+====================================================  ====================================================
+Question                                              Assumption
+====================================================  ====================================================
+Which instant a time counter value stands for         the sampling edge of the word, with the constant
+(sections 4.1 and 5.5)                                measured and held within 3 ns by the abstime test
+Runt threshold per kind (5.6 says below 64, 6.3 says  below 64 octets for every kind, as 5.6 gives
+the minimum for its kind)
+Does STEP_OFFSET hold the change or the new offset    the change D of section 4.2
+Is a pending staging drop marker written when no      no, so each test ends with one short frame
+further record arrives
+Which mPackets take the old configuration right       those before the reset apply reaches the receiver
+after a core reset                                    may be captured, so they may be lost or counted
+How long an applied word takes to reach the receive   up to 200 ns, so mPackets that start in that time
+domain after its key (an mPacket that starts before   after the key may miss it
+it arrives takes neither word, 5.8)
+A builder drop marker dropped in staging counts as    not modelled, and a test that hits it fails
+one record, which hides its own count                 exactly-once
+After a receive clock stops inside an mPacket, idles  the test ends the cut frame with a ``/T/``. Without
+count as its data until ``/T/`` or ``/S/``, and the   it the next frame was lost with no SEQ and no count,
+next ``/S/`` is refused by the same-word rule of 5.2  which 5.2 allows but exactly-once does not
+when its lane is not below the cut frame's
+====================================================  ====================================================
+
+3 Results
+=========
+
+The results below are from ``make test-top BUILD=build/verif`` on the
+integrated design of this release (commit a0d1811), which took 28 s with four
+jobs. Every run used the simulator with the checkers of ``dv/checkers`` bound.
+
+The following table gives the outcome of each test.
+
+=========================  ======  ==========================================================
+Target                     Result  Figures
+=========================  ======  ==========================================================
+``test-top-selftest``      pass    240 wire runs, AXI model 82 % of beats accepted
+``test-top-smoke``         pass    4 frames, every field, interrupt raised
+``test-top-abstime``       fail    ``pps_out`` 4.0 cycles late, timestamps 12.8 ns early
+``test-top-throughput``    pass    124.0 M mPackets/s at 100.0 Gb/s of wire for 60 us, AXI
+                                   data 112.6 Gb/s (56.3 % of cycles), 8,061 records, no drop
+``test-top-timing``        pass    worst port error 0.017 ns, worst pair 0.016 ns
+``test-top-timing-sweep``  fail    +10 and 0 ppm disagree by 1.25 ns, 0 and -10 ppm by 1.15 ns
+``test-top-silent``        pass    93.3 M records/s on three ports, longest completion gap
+                                   1.67 us
+``test-top-tie``           pass    120 equal keys, all in port order
+``test-top-step``          pass    2 markers, 741 records with epoch and linear time checked
+``test-top-bufends``       pass    pads of 0 to 56 octets all seen within 20 us
+``test-top-timer``         pass    timer close 12.5 us after the frame (timeout 10.24 us),
+                                   then 123.6 M records/s with no drop
+``test-top-axierr``        pass    159 records lost to the error, all counted by the marker
+``test-top-reset-port``    pass    four resets, four truncated records, first mPackets kept
+``test-top-reset-core``    pass    first-cycle read accepted, 609 records in a stop marker
+                                   (601 expected, 8 within 200 ns of the key)
+``test-top-bigrec``        pass    4 records counted by staging markers
+``test-top-lines``         pass    32 line events, 4 before configuration not reported
+``test-top-stall``         fail    1,663 records dropped by the builders, none by the packer
+``test-top-clockloss``     pass    one truncated record, BLD_TRUNCATED 1, no other loss
+``test-top-config``        pass    136 and 175 mPackets filtered as the model counts
+``test-top-random``        pass    seeds 21, 22 and 23
+``test-top-pcapng``        pass    154 frames written, 154 decoded by tshark
+=========================  ======  ==========================================================
+
+The following table gives the timestamp agreement of identical frames, as the
+difference of each port's error against the exact arrival time. The raw
+difference also holds the lane placement, up to 0.32 ns.
+
+==============  ==============  ==============  ===================
+Port clocks     Worst pair      Raw worst       Ports unlocked
+==============  ==============  ==============  ===================
++100 / -100     0.016 ns        0.285 ns        none
++50 / +25       0.010 ns        0.298 ns        none
++10 / 0         1.250 ns        0.960 ns        both
+0 / -10         1.151 ns        0.960 ns        both
+-10 / -25       0.529 ns        0.640 ns        -10 ppm
+==============  ==============  ==============  ===================
+
+3.1 Known issues
+----------------
+
+The following table lists the failing tests with their cause.
+
+=========================  ================================================================
+Test                       Issue
+=========================  ================================================================
+``test-top-abstime``       the monotonic time runs 4 to 5 core cycles behind the end of the
+                           core reset, seen both at ``pps_out`` and in every timestamp
+``test-top-timing-sweep``  below about 25 ppm the servo has no beat flip within 100 us, so
+                           ports keep their acquisition error of up to 0.63 ns
+``test-top-stall``         with staging full the record lane stalls and the builders drop
+                           records, where the packer should drop them
+=========================  ================================================================
+
+3.2 Verilator and random start state
+------------------------------------
+
+The testbench with the design also builds under Verilator 5 with
+``--binary --timing`` (``make verilate-top``), which took about 40 minutes on
+eight cores. The only change it needed was to pass arrays to functions by value
+instead of by constant reference. On an earlier snapshot of the design the
+Verilator build passed smoke, throughput, step, tie, axierr and reset-port, and
+reset-core failed on two mPackets just after the activation key, which led to
+the 200 ns delivery allowance above. The final testbench without the
+design (``make verilate-top-selftest``) built in about 40 minutes and passed the
+self-test. The Verilator runs are not part of
+``make test``.
+
+The random start state of the design needs a simulator option, which the make
+include passes as ``SIM_RANDOM_INIT`` when the simulator's own include defines
+it. With it set, the DMA checker reports a transfer at the first clock edge,
+before the synchronous reset has acted, so the random test runs from a known
+start state until that is settled.
+
+

@@ -1,0 +1,1465 @@
+/* =============================================================================
+ * isl_model.c : capture path reference model
+ * ========================================================================== */
+
+#include "isl_model.h"
+
+#include <math.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <zlib.h>
+
+/* ----------------------------------------------------------------------------
+ * Constants
+ * ------------------------------------------------------------------------- */
+#define PORTS            4
+#define HDR_OCTETS       32
+#define MAX_SYMBOLS      16384
+#define MAX_RECORD_WORDS 2048
+#define SLOT_NS          0.32
+
+/* mPackets this close to the activation key of the apply that follows a core
+   reset may or may not take the new configuration. After the key the word
+   still has to cross into the receive domain, and an mPacket that starts
+   before it arrives takes neither word. */
+#define ADOPT_MARGIN_NS  0.5
+#define ADOPT_DELIVERY_NS 200.0
+
+/* Search window for records whose time is flagged unlocked */
+#define LOOSE_WINDOW_NS  2000.0
+
+#define CC_IDLE          0x07
+#define CC_START         0xFB
+#define CC_TERM          0xFD
+#define CC_ERROR         0xFE
+#define CC_SEQ           0x9C
+#define PREAMBLE         0x55
+
+/* code table entries */
+#define CT_SMD_E         0
+#define CT_SMD_S0        1
+#define CT_SMD_C0        5
+#define CT_SMD_V         9
+#define CT_SMD_R         10
+#define CT_FRAG0         11
+
+/* mPacket kinds */
+#define KIND_EXPRESS     0
+#define KIND_START       1
+#define KIND_CONT        2
+#define KIND_VERIFY      3
+#define KIND_RESPOND     4
+#define KIND_BAD_SMD     5
+
+/* check-octet results */
+#define CHK_BAD          0
+#define CHK_FCS          1
+#define CHK_MCRC         2
+#define CHK_NONE         3
+
+/* line-event kinds */
+#define LINE_ERROR       0
+#define LINE_LOCAL_FAULT 1
+#define LINE_REMOTE_FAULT 2
+#define LINE_OTHER_OS    3
+
+/* record types */
+#define REC_FRAME        0
+#define REC_LINE         1
+#define REC_DROP         2
+#define REC_STEP         3
+#define REC_TRIGGER      4
+#define REC_STOPPED      5
+#define REC_PAD          15
+
+/* expected-record states */
+#define ST_PENDING       0
+#define ST_MATCHED       1
+#define ST_MISSING       2
+#define ST_EXCUSED       3
+#define ST_DROPPED       4
+#define ST_FILTERED      5
+
+/* ----------------------------------------------------------------------------
+ * Types
+ * ------------------------------------------------------------------------- */
+typedef struct {
+    int       type;
+    int       port;
+    double    mono_ns;      /* exact first-octet time, monotonic */
+    int       epoch;
+    double    linear_ns;
+    int       excusable;    /* may be lost to a reset */
+    int       state;
+
+    /* frame fields */
+    int       wirelen;
+    int       caplen;
+    int       chk;
+    int       kind;
+    int       frame;
+    int       frag;
+    int       code_err;
+    int       giant;
+    int       runt;
+    int       frag_break;
+    int       bad_pre;
+    int       trunc;
+    unsigned char *data;
+
+    /* line-event fields */
+    int       line_kind;
+    unsigned  os_data;
+
+    long      seq_index;
+    double    start_fs;
+    double    end_fs;
+    double    first_fs;     /* exact time of the first data octet or event word */
+    int       group;
+    double    seen_ns;
+} exp_rec_t;
+
+typedef struct {
+    exp_rec_t *rec;
+    int        count;
+    int        size;
+    int        head;
+} port_queue_t;
+
+typedef struct {
+    int       enable;
+    int       preempt;
+    int       max_len;
+    int       snap;
+    double    latcomp_ns;
+    int       filter_en;
+    int       filter_mask;
+
+    long      mpackets;
+    int       adopted;      /* an mPacket has taken the applied configuration */
+
+    /* preemptable context */
+    int       open;
+    int       frame;
+    int       next_frag;
+    uLong     crc;
+
+    double    reset_assert_fs[64];
+    double    reset_release_fs[64];
+    int       resets;
+} port_state_t;
+
+typedef struct {
+    double    at_mono_ns;
+    double    offset_ns;
+} step_t;
+
+/* ----------------------------------------------------------------------------
+ * State
+ * ------------------------------------------------------------------------- */
+static int          verbose;
+static int          quiet;
+static int          code_table[16];
+static double       origin_fs;
+static double       rate = 1.0;
+static double       tolerance_ns = 2.0;
+static double       settle_ns = 0.0;
+static port_state_t port_state[PORTS];
+static port_queue_t queue[PORTS];
+static step_t       steps[16];
+static int          step_count;
+static double       core_reset_assert_fs[16];
+static double       core_reset_ready_fs[16];
+static int          core_resets;
+
+typedef struct {
+    int    source;
+    long   count;
+    double first_ns;
+    double last_ns;
+} marker_t;
+
+static marker_t *markers;
+static int       marker_count;
+static int       marker_size;
+static long      packer_dropped;
+static long      builder_dropped;
+static long      steps_seen;
+static long      late_records;
+static long      unlocked_records;
+static long      ties_seen;
+static long      truncated_seen;
+static long      lines_before_adoption;
+static long      filtered_count[PORTS];
+static long      last_seq[PORTS];
+static long      last_seq_index[PORTS];
+static int       seq_valid[PORTS];
+
+/* burst being received */
+static int           burst_port;
+static double        burst_first_fs;
+static double        burst_slot_fs;
+static unsigned char burst_octet[MAX_SYMBOLS];
+static unsigned char burst_ctrl[MAX_SYMBOLS];
+static int           burst_count;
+
+/* record being checked */
+static uint64_t      record_word[MAX_RECORD_WORDS];
+static int           record_words;
+static int           current_group = -1;
+static int           calibrated;
+static int           unlocked_allowed;
+static int           absolute_check;
+static double        calibration_ns;
+
+/* results */
+static int     errors;
+static int     checks;
+static long    records_seen;
+static long    frames_matched;
+static long    markers_seen;
+static long    dropped_reported;
+static double  max_time_error_ns;
+static double  sum_time_error_ns;
+static long    time_samples;
+static int     last_valid;
+static int     last_epoch;
+static uint64_t last_ns;
+static unsigned last_frac;
+static int     last_port;
+
+/* ----------------------------------------------------------------------------
+ * Reporting
+ * ------------------------------------------------------------------------- */
+static void fail(const char *format, ...)
+{
+    va_list args;
+    errors++;
+    if (errors > 50 || quiet) return;
+    va_start(args, format);
+    fprintf(stdout, "MODEL ERROR: ");
+    vfprintf(stdout, format, args);
+    fprintf(stdout, "\n");
+    va_end(args);
+    fflush(stdout);
+}
+
+static void expect_eq(const char *what, long long seen, long long expected,
+                      const exp_rec_t *rec)
+{
+    checks++;
+    if (seen != expected)
+        fail("port %d record at %.3f ns: %s is %lld, expected %lld", rec->port,
+             rec->mono_ns, what, seen, expected);
+}
+
+/* ----------------------------------------------------------------------------
+ * Set-up
+ * ------------------------------------------------------------------------- */
+void isl_model_init(int verbosity)
+{
+    static const int reset_codes[16] = {
+        0xD5, 0xE6, 0x4C, 0x7F, 0xB3, 0x61, 0x52, 0x9E,
+        0x2A, 0x07, 0x19, 0xE6, 0x4C, 0x7F, 0xB3, 0x00
+    };
+    int p;
+    verbose = verbosity;
+    setvbuf(stdout, NULL, _IOLBF, 0);
+    memcpy(code_table, reset_codes, sizeof code_table);
+    for (p = 0; p < PORTS; p++) {
+        memset(&port_state[p], 0, sizeof port_state[p]);
+        port_state[p].enable = 1;
+        port_state[p].max_len = 9216;
+        port_state[p].snap = 128;
+        free(queue[p].rec);
+        memset(&queue[p], 0, sizeof queue[p]);
+    }
+    step_count = 0;
+    core_resets = 0;
+    errors = 0;
+    checks = 0;
+    last_valid = 0;
+    current_group = -1;
+    calibrated = 0;
+    calibration_ns = 0.0;
+    absolute_check = 0;
+    memset(seq_valid, 0, sizeof seq_valid);
+    marker_count = 0;
+    packer_dropped = builder_dropped = steps_seen = 0;
+    late_records = unlocked_records = ties_seen = truncated_seen = lines_before_adoption = 0;
+    memset(filtered_count, 0, sizeof filtered_count);
+    records_seen = frames_matched = markers_seen = dropped_reported = 0;
+    max_time_error_ns = sum_time_error_ns = 0.0;
+    time_samples = 0;
+}
+
+void isl_model_port_config(int port, int enable, int preempt, int max_len, int snap,
+                           long long latcomp_fs)
+{
+    port_state[port].snap = snap > 16344 ? 16344 : snap;
+    port_state[port].enable = enable;
+    port_state[port].preempt = preempt;
+    port_state[port].max_len = max_len;
+    port_state[port].latcomp_ns = (double)latcomp_fs / 1e6;
+}
+
+void isl_model_port_filter(int port, int enable, int mask)
+{
+    port_state[port].filter_en = enable;
+    port_state[port].filter_mask = mask & 0xFF;
+}
+
+void isl_model_code_entry(int index, int value) { code_table[index & 15] = value & 0xFF; }
+
+/* A core reset restarts the monotonic time, so records still pending are put
+   on the new scale */
+static void rescale_pending(void);
+
+void isl_model_time_origin(double origin, double ns_per_ns)
+{
+    origin_fs = origin;
+    rate = ns_per_ns;
+    rescale_pending();
+}
+
+void isl_model_tolerance(double tolerance, double settle)
+{
+    tolerance_ns = tolerance;
+    settle_ns = settle;
+}
+
+/* ----------------------------------------------------------------------------
+ * Time
+ * ------------------------------------------------------------------------- */
+static double mono_of_fs(double t_fs) { return (t_fs - origin_fs) * rate / 1e6; }
+
+static int epoch_of(double mono_ns)
+{
+    int epoch = 0;
+    int i;
+    for (i = 0; i < step_count; i++)
+        if (mono_ns >= steps[i].at_mono_ns) epoch = i + 1;
+    return epoch;
+}
+
+static double linear_of(double mono_ns)
+{
+    double linear = mono_ns;
+    int i;
+    for (i = 0; i < step_count; i++)
+        if (mono_ns >= steps[i].at_mono_ns) linear += steps[i].offset_ns;
+    return linear;
+}
+
+static double offset_of_epoch(int epoch)
+{
+    double offset = 0.0;
+    int i;
+    for (i = 0; i < epoch && i < step_count; i++) offset += steps[i].offset_ns;
+    return offset;
+}
+
+void isl_model_step(double at_mono_ns, long long offset_ns, int offset_frac)
+{
+    steps[step_count].at_mono_ns = at_mono_ns;
+    steps[step_count].offset_ns = (double)offset_ns + (double)offset_frac / 65536.0;
+    step_count++;
+}
+
+/* ----------------------------------------------------------------------------
+ * Expected records
+ * ------------------------------------------------------------------------- */
+static void rescale_pending(void)
+{
+    int p;
+    int i;
+    for (p = 0; p < PORTS; p++)
+        for (i = 0; i < queue[p].count; i++) {
+            exp_rec_t *rec = &queue[p].rec[i];
+            if (rec->state != ST_PENDING) continue;
+            rec->mono_ns = mono_of_fs(rec->first_fs) - port_state[p].latcomp_ns;
+            rec->epoch = epoch_of(rec->mono_ns);
+            rec->linear_ns = linear_of(rec->mono_ns);
+        }
+}
+
+static exp_rec_t *new_record(int port, int type, double mono_ns)
+{
+    port_queue_t *q = &queue[port];
+    exp_rec_t *rec;
+    if (q->count == q->size) {
+        q->size = q->size ? 2 * q->size : 1024;
+        q->rec = (exp_rec_t *)realloc(q->rec, (size_t)q->size * sizeof *q->rec);
+    }
+    rec = &q->rec[q->count++];
+    memset(rec, 0, sizeof *rec);
+    rec->type = type;
+    rec->port = port;
+    rec->mono_ns = mono_ns;
+    rec->epoch = epoch_of(mono_ns);
+    rec->linear_ns = linear_of(mono_ns);
+    rec->group = current_group;
+    return rec;
+}
+
+/* ----------------------------------------------------------------------------
+ * Burst decoding
+ * ------------------------------------------------------------------------- */
+void isl_model_burst_begin(int port, double first_slot_fs, double slot_fs)
+{
+    burst_port = port;
+    burst_first_fs = first_slot_fs;
+    burst_slot_fs = slot_fs;
+    burst_count = 0;
+}
+
+void isl_model_burst_symbols(long long octets, int ctrl_mask, int count)
+{
+    int i;
+    for (i = 0; i < count && burst_count < MAX_SYMBOLS; i++) {
+        burst_octet[burst_count] = (unsigned char)((unsigned long long)octets >> (8 * i));
+        burst_ctrl[burst_count] = (unsigned char)((ctrl_mask >> i) & 1);
+        burst_count++;
+    }
+}
+
+static int code_index(int value, int first, int count)
+{
+    int i;
+    for (i = 0; i < count; i++)
+        if (code_table[first + i] == value) return i;
+    return -1;
+}
+
+static uint32_t le32(const unsigned char *p)
+{
+    return (uint32_t)p[0] | (uint32_t)p[1] << 8 | (uint32_t)p[2] << 16 | (uint32_t)p[3] << 24;
+}
+
+static int excused_by_reset(int port, double start_fs, double end_fs)
+{
+    int i;
+    for (i = 0; i < port_state[port].resets; i++)
+        if (end_fs >= port_state[port].reset_assert_fs[i] - 5.0e6 &&
+            start_fs <= port_state[port].reset_release_fs[i])
+            return 1;
+    for (i = 0; i < core_resets; i++)
+        if (start_fs <= core_reset_ready_fs[i] && end_fs >= core_reset_assert_fs[i] - 5.0e6)
+            return 1;
+    return 0;
+}
+
+static void decode_mpacket(void)
+{
+    port_state_t *ps = &port_state[burst_port];
+    const unsigned char *s = burst_octet;
+    const unsigned char *c = burst_ctrl;
+    double first_ns = mono_of_fs(burst_first_fs + 8.0 * burst_slot_fs) - ps->latcomp_ns;
+    exp_rec_t *rec = new_record(burst_port, REC_FRAME, first_ns);
+    int preamble_octets = 6;
+    int data_len = 0;
+    int ended = 0;
+    int i;
+    unsigned char *data;
+
+    rec->seq_index = ps->mpackets++;
+    ps->adopted = 1;
+    if (burst_count < 8) {
+        rec->trunc = 1;
+        rec->data = (unsigned char *)calloc(1, 1);
+        rec->chk = CHK_NONE;
+        return;
+    }
+
+    /* classification */
+    rec->kind = KIND_BAD_SMD;
+    if (!ps->preempt) {
+        if (s[7] == code_table[CT_SMD_E]) rec->kind = KIND_EXPRESS;
+    } else if (code_index(s[6], CT_SMD_C0, 4) >= 0) {
+        rec->frame = code_index(s[6], CT_SMD_C0, 4);
+        if (code_index(s[7], CT_FRAG0, 4) >= 0) {
+            rec->kind = KIND_CONT;
+            rec->frag = code_index(s[7], CT_FRAG0, 4);
+        }
+        preamble_octets = 5;
+    } else if (s[7] == code_table[CT_SMD_E]) {
+        rec->kind = KIND_EXPRESS;
+    } else if (code_index(s[7], CT_SMD_S0, 4) >= 0) {
+        rec->kind = KIND_START;
+        rec->frame = code_index(s[7], CT_SMD_S0, 4);
+    } else if (s[7] == code_table[CT_SMD_V]) {
+        rec->kind = KIND_VERIFY;
+    } else if (s[7] == code_table[CT_SMD_R]) {
+        rec->kind = KIND_RESPOND;
+    }
+    if (rec->kind != KIND_START && rec->kind != KIND_CONT) rec->frame = 0;
+    if (rec->kind != KIND_CONT) rec->frag = 0;
+    for (i = 1; i <= preamble_octets; i++)
+        if (s[i] != PREAMBLE) rec->bad_pre = 1;
+    for (i = 1; i < 8; i++)
+        if (c[i]) rec->code_err = 1;
+
+    /* data up to the first /T/ or /S/, giants cut at the maximum length */
+    data = (unsigned char *)malloc((size_t)burst_count + 1);
+    for (i = 8; i < burst_count; i++) {
+        if (c[i] && (s[i] == CC_TERM || s[i] == CC_START)) {
+            if (s[i] == CC_START) rec->code_err = 1;
+            ended = 1;
+            break;
+        }
+        if (data_len >= ps->max_len) {
+            rec->giant = 1;
+            ended = 1;
+            break;
+        }
+        if (c[i]) rec->code_err = 1;
+        data[data_len++] = s[i];
+    }
+    rec->trunc = !ended;
+    rec->wirelen = data_len;
+    rec->caplen = data_len < ps->snap ? data_len : ps->snap;
+    rec->data = data;
+    rec->runt = data_len < 64;
+
+    /* check octets */
+    rec->chk = CHK_NONE;
+    if (data_len >= 4) {
+        uint32_t tail = le32(data + data_len - 4);
+        uLong crc;
+        if (rec->kind == KIND_CONT && ps->open && ps->frame == rec->frame &&
+            ps->next_frag == rec->frag) {
+            crc = crc32(ps->crc, data, (uInt)(data_len - 4));
+        } else {
+            if (rec->kind == KIND_CONT) rec->frag_break = 1;
+            crc = crc32(0L, data, (uInt)(data_len - 4));
+        }
+        if (tail == (uint32_t)crc) rec->chk = CHK_FCS;
+        else if (tail == ((uint32_t)crc ^ 0x0000FFFFu)) rec->chk = CHK_MCRC;
+        else rec->chk = CHK_BAD;
+        if (rec->kind == KIND_START || rec->kind == KIND_CONT) {
+            ps->open = rec->chk == CHK_MCRC;
+            ps->frame = rec->frame;
+            ps->next_frag = rec->kind == KIND_START ? 0 : (rec->frag + 1) & 3;
+            ps->crc = crc;
+        }
+    } else if (rec->kind == KIND_START || rec->kind == KIND_CONT) {
+        if (rec->kind == KIND_CONT && !(ps->open && ps->frame == rec->frame &&
+                                        ps->next_frag == rec->frag))
+            rec->frag_break = 1;
+        ps->open = 0;
+    }
+    if (rec->trunc) {
+        rec->chk = CHK_NONE;
+        rec->code_err = 0;
+        rec->giant = 0;
+        rec->runt = 0;
+    }
+
+    /* The capture filter keeps only mPackets with an error class in the mask */
+    if (ps->filter_en) {
+        int classes = (rec->chk == CHK_BAD) | rec->code_err << 1 | rec->giant << 2 |
+                      rec->runt << 3 | rec->frag_break << 4 | rec->bad_pre << 5 |
+                      rec->trunc << 6 | (rec->kind == KIND_BAD_SMD) << 7;
+        if (!(classes & ps->filter_mask)) {
+            rec->state = ST_FILTERED;
+            filtered_count[burst_port]++;
+        }
+    }
+
+    rec->start_fs = burst_first_fs;
+    rec->end_fs = burst_first_fs + burst_slot_fs * burst_count;
+    rec->first_fs = burst_first_fs + 8.0 * burst_slot_fs;
+    rec->excusable = excused_by_reset(burst_port, rec->start_fs, rec->end_fs);
+    if (verbose > 1)
+        printf("MODEL mpacket port %d at %.3f ns kind %d len %d chk %d\n", burst_port,
+               first_ns, rec->kind, data_len, rec->chk);
+}
+
+static void decode_line_event(void)
+{
+    port_state_t *ps = &port_state[burst_port];
+    double start_ns = mono_of_fs(burst_first_fs) - ps->latcomp_ns;
+    exp_rec_t *rec;
+
+    /* The receiver takes a new configuration only with an mPacket, so until
+       then it runs disabled and reports no line event */
+    if (!ps->adopted) {
+        lines_before_adoption++;
+        return;
+    }
+    rec = new_record(burst_port, REC_LINE, start_ns);
+    rec->line_kind = LINE_ERROR;
+    if (burst_ctrl[0] && burst_octet[0] == CC_SEQ && burst_count >= 4) {
+        unsigned os = (unsigned)burst_octet[1] | (unsigned)burst_octet[2] << 8 |
+                      (unsigned)burst_octet[3] << 16;
+        rec->os_data = os;
+        if (os == 0x010000) rec->line_kind = LINE_LOCAL_FAULT;
+        else if (os == 0x020000) rec->line_kind = LINE_REMOTE_FAULT;
+        else rec->line_kind = LINE_OTHER_OS;
+    }
+    rec->start_fs = burst_first_fs;
+    rec->end_fs = burst_first_fs + burst_slot_fs * burst_count;
+    rec->first_fs = burst_first_fs;
+    rec->excusable = excused_by_reset(burst_port, rec->start_fs, rec->end_fs);
+}
+
+int isl_model_burst_end(void)
+{
+    int i;
+    int neutral = 1;
+    if (!port_state[burst_port].enable || burst_count == 0) return 0;
+
+    /* A lone /T/ or idles end nothing that the model tracks */
+    for (i = 0; i < burst_count; i++)
+        if (!burst_ctrl[i] || (burst_octet[i] != CC_TERM && burst_octet[i] != CC_IDLE)) neutral = 0;
+    if (neutral) return -1;
+    if (burst_ctrl[0] && burst_octet[0] == CC_START) decode_mpacket();
+    else decode_line_event();
+    return queue[burst_port].count - 1;
+}
+
+void isl_model_port_reset(int port, double assert_fs, double release_fs)
+{
+    port_state_t *ps = &port_state[port];
+    port_queue_t *q = &queue[port];
+    int n = ps->resets++;
+    int i;
+    ps->reset_assert_fs[n] = assert_fs;
+    ps->reset_release_fs[n] = release_fs;
+    ps->open = 0;
+    ps->adopted = 0;
+    for (i = 0; i < q->count; i++)
+        if (q->rec[i].state == ST_PENDING &&
+            excused_by_reset(port, q->rec[i].start_fs, q->rec[i].end_fs))
+            q->rec[i].excusable = 1;
+}
+
+/* A receive clock that stops cuts the mPacket in progress, which the core
+   closes as truncated */
+void isl_model_clock_stop(int port, double stop_fs, double start_fs)
+{
+    port_state_t *ps = &port_state[port];
+    port_queue_t *q = &queue[port];
+    int n = ps->resets++;
+    int i;
+    ps->reset_assert_fs[n] = stop_fs;
+    ps->reset_release_fs[n] = start_fs;
+    for (i = 0; i < q->count; i++)
+        if (q->rec[i].state == ST_PENDING &&
+            excused_by_reset(port, q->rec[i].start_fs, q->rec[i].end_fs))
+            q->rec[i].excusable = 1;
+}
+
+/* Everything not yet in the ring, or sent before the ports take their
+   configuration again, is lost to a core reset. A port takes the new
+   configuration with its first mPacket whose timestamp is at or above the
+   activation key, which is on the design's own time scale. */
+void isl_model_core_reset(double assert_fs, double key_ns)
+{
+    int p;
+    int i;
+    double adopt_ns = key_ns - calibration_ns;
+    core_reset_assert_fs[core_resets] = assert_fs;
+    core_reset_ready_fs[core_resets] = origin_fs + (adopt_ns + ADOPT_DELIVERY_NS) * 1e6 / rate;
+    core_resets++;
+    for (p = 0; p < PORTS; p++) {
+        port_state[p].open = 0;
+        port_state[p].adopted = 0;
+        seq_valid[p] = 0;
+        for (i = 0; i < queue[p].count; i++) {
+            exp_rec_t *rec = &queue[p].rec[i];
+            if (rec->state != ST_PENDING || rec->mono_ns >= adopt_ns + ADOPT_DELIVERY_NS) continue;
+            rec->excusable = 1;
+            if (rec->mono_ns < adopt_ns - ADOPT_MARGIN_NS) rec->state = ST_EXCUSED;
+            if (verbose && rec->mono_ns > adopt_ns - 100.0)
+                printf("MODEL before the key: port %d %s at %.3f ns, key %.3f ns\n", p,
+                       rec->type == REC_FRAME ? "mPacket" : "line", rec->mono_ns + calibration_ns,
+                       key_ns);
+        }
+    }
+    last_valid = 0;
+}
+
+/* ----------------------------------------------------------------------------
+ * Record layout
+ * ------------------------------------------------------------------------- */
+#define FIELD(word, hi, lo) ((int)(((word) >> (lo)) & ((1ULL << ((hi) - (lo) + 1)) - 1)))
+
+typedef struct {
+    int      len;
+    int      type;
+    int      port;
+    int      epoch;
+    int      late;
+    int      unlocked;
+    int      source;
+    int      caplen;
+    unsigned frac;
+    uint64_t ns;
+} rec_head_t;
+
+static void parse_head(rec_head_t *h)
+{
+    uint64_t w0 = record_word[0];
+    h->len = FIELD(w0, 15, 0);
+    h->type = FIELD(w0, 19, 16);
+    h->port = FIELD(w0, 21, 20);
+    h->epoch = FIELD(w0, 25, 22);
+    h->late = FIELD(w0, 26, 26);
+    h->unlocked = FIELD(w0, 27, 27);
+    h->source = FIELD(w0, 31, 28);
+    h->caplen = FIELD(w0, 45, 32);
+    h->frac = (unsigned)FIELD(w0, 63, 48);
+    h->ns = record_word[1];
+}
+
+/* ----------------------------------------------------------------------------
+ * Record checking
+ * ------------------------------------------------------------------------- */
+
+void isl_model_record_word(long long word)
+{
+    if (record_words < MAX_RECORD_WORDS) record_word[record_words] = (uint64_t)word;
+    record_words++;
+}
+
+void isl_model_group(int group) { current_group = group; }
+void isl_model_allow_unlocked(int allowed) { unlocked_allowed = allowed; }
+void isl_model_absolute_check(int enable) { absolute_check = enable; }
+
+static double head_time(const rec_head_t *h) { return (double)h->ns + (double)h->frac / 65536.0; }
+
+static void check_order(const rec_head_t *h)
+{
+    checks++;
+    if (last_valid) {
+        int distance = (h->epoch - last_epoch) & 15;
+        if (distance == 0) {
+            if (h->ns < last_ns || (h->ns == last_ns && h->frac < last_frac))
+                fail("ring order: %llu.%05u ns after %llu.%05u ns (epoch %d)",
+                     (unsigned long long)h->ns, h->frac, (unsigned long long)last_ns, last_frac,
+                     h->epoch);
+            else if (h->ns == last_ns && h->frac == last_frac && h->type != REC_STEP) {
+                ties_seen++;
+                if (h->port <= last_port)
+                    fail("tie order: port %d after port %d at %llu ns", h->port, last_port,
+                         (unsigned long long)h->ns);
+            }
+        } else if (distance >= 8) {
+            fail("ring order: epoch %d after epoch %d", h->epoch, last_epoch);
+        }
+    }
+    last_valid = 1;
+    last_epoch = h->epoch;
+    last_ns = h->ns;
+    last_frac = h->frac;
+    last_port = h->port;
+}
+
+static void check_frame_fields(const rec_head_t *h, exp_rec_t *rec)
+{
+    uint64_t w2 = record_word[2];
+    const unsigned char *octet = (const unsigned char *)&record_word[4];
+    int trunc_seen = FIELD(w2, 28, 28);
+    int caplen = rec->caplen;
+    int i;
+
+    /* An mPacket cut by a reset is checked as a prefix of what was sent */
+    if (trunc_seen && rec->excusable && !rec->trunc) {
+        truncated_seen++;
+        checks++;
+        if (FIELD(w2, 13, 0) > rec->wirelen || h->caplen > rec->caplen)
+            fail("port %d record at %.3f ns: truncated record longer than the mPacket",
+                 rec->port, rec->mono_ns);
+        expect_eq("check result of a truncated record", FIELD(w2, 15, 14), CHK_NONE, rec);
+        caplen = h->caplen;
+    } else {
+        expect_eq("caplen", h->caplen, rec->caplen, rec);
+        expect_eq("wire length", FIELD(w2, 13, 0), rec->wirelen, rec);
+        expect_eq("check result", FIELD(w2, 15, 14), rec->chk, rec);
+        expect_eq("kind", FIELD(w2, 18, 16), rec->kind, rec);
+        expect_eq("frame number", FIELD(w2, 20, 19), rec->frame, rec);
+        expect_eq("fragment count", FIELD(w2, 22, 21), rec->frag, rec);
+        expect_eq("code error", FIELD(w2, 23, 23), rec->code_err, rec);
+        expect_eq("giant", FIELD(w2, 24, 24), rec->giant, rec);
+        expect_eq("runt", FIELD(w2, 25, 25), rec->runt, rec);
+        expect_eq("fragment break", FIELD(w2, 26, 26), rec->frag_break, rec);
+        expect_eq("bad preamble", FIELD(w2, 27, 27), rec->bad_pre, rec);
+        expect_eq("truncated", trunc_seen, rec->trunc, rec);
+    }
+    expect_eq("record length", h->len, HDR_OCTETS + ((h->caplen + 7) & ~7), rec);
+    expect_eq("reserved bits of word 2", FIELD(w2, 31, 29), 0, rec);
+    expect_eq("word 3", (long long)record_word[3], 0, rec);
+    expect_eq("reserved bits of word 0", FIELD(record_word[0], 47, 46), 0, rec);
+    expect_eq("source", h->source, 0, rec);
+
+    checks++;
+    for (i = 0; i < caplen && HDR_OCTETS + i < record_words * 8; i++)
+        if (octet[i] != rec->data[i]) {
+            fail("port %d record at %.3f ns: octet %d is %02x, expected %02x", rec->port,
+                 rec->mono_ns, i, octet[i], rec->data[i]);
+            break;
+        }
+    checks++;
+    for (i = caplen; HDR_OCTETS + i < h->len && HDR_OCTETS + i < record_words * 8; i++)
+        if (octet[i] != 0) {
+            fail("port %d record at %.3f ns: padding octet %d is %02x", rec->port, rec->mono_ns,
+                 i, octet[i]);
+            break;
+        }
+
+    /* SEQ advances by one for every mPacket the port delivered */
+    {
+        long seq = (long)(w2 >> 32);
+        if (seq_valid[h->port]) {
+            long gap = (seq - last_seq[h->port]) & 0xFFFFFFFFL;
+            long sent = rec->seq_index - last_seq_index[h->port];
+            long excused = 0;
+            long k;
+            port_queue_t *q = &queue[h->port];
+            for (k = 0; k < q->count; k++)
+                if (q->rec[k].type == REC_FRAME && q->rec[k].seq_index > last_seq_index[h->port] &&
+                    q->rec[k].seq_index < rec->seq_index && q->rec[k].excusable)
+                    excused++;
+            checks++;
+            if (gap > sent || gap < sent - excused)
+                fail("port %d record at %.3f ns: SEQ %ld after %ld, %ld mPackets sent between "
+                     "(%ld may be lost to a reset)", h->port, rec->mono_ns, seq,
+                     last_seq[h->port], sent - 1, excused);
+        }
+        seq_valid[h->port] = 1;
+        last_seq[h->port] = seq;
+        last_seq_index[h->port] = rec->seq_index;
+    }
+}
+
+/* Epoch and linear time that the design should give, on its own time scale.
+   Within the tolerance of a step instant either epoch is right. */
+static double expected_linear(const exp_rec_t *rec, int seen_epoch, int *epoch)
+{
+    double mono = rec->mono_ns + calibration_ns;
+    int e = epoch_of(mono);
+    int i;
+    *epoch = e;
+    if ((e & 15) != (seen_epoch & 15))
+        for (i = 0; i < step_count; i++)
+            if (fabs(mono - steps[i].at_mono_ns) <= tolerance_ns &&
+                ((i & 15) == (seen_epoch & 15) || ((i + 1) & 15) == (seen_epoch & 15)))
+                *epoch = (i & 15) == (seen_epoch & 15) ? i : i + 1;
+    return mono + offset_of_epoch(*epoch);
+}
+
+static void check_time(const rec_head_t *h, exp_rec_t *rec)
+{
+    double seen = head_time(h);
+    double expected;
+    int epoch;
+
+    if (h->unlocked) unlocked_records++;
+    if (h->late) late_records++;
+    if (rec->mono_ns >= settle_ns && !rec->excusable && !unlocked_allowed) {
+        expect_eq("unlocked flag after settling", h->unlocked, 0, rec);
+        expect_eq("late flag after settling", h->late, 0, rec);
+    }
+    if (h->unlocked || h->late || rec->mono_ns < settle_ns) {
+        expected_linear(rec, h->epoch, &epoch);
+        expect_eq("epoch", h->epoch, epoch & 15, rec);
+        rec->seen_ns = seen - offset_of_epoch(epoch);
+        return;
+    }
+
+    /* The instant that a time counter value stands for is defined only to within one cycle, so
+       the first locked record sets a constant that every later one must keep */
+    if (!calibrated) {
+        calibrated = 1;
+        calibration_ns = seen - offset_of_epoch(epoch_of(rec->mono_ns)) - rec->mono_ns;
+        checks++;
+        printf("MEASURE timestamp constant: %.4f ns against the exact first-octet time\n",
+               calibration_ns);
+        if (fabs(calibration_ns) > 3.0 && absolute_check)
+            fail("timestamp constant %.4f ns is more than one core cycle from the first-octet "
+                 "time", calibration_ns);
+    }
+    expected = expected_linear(rec, h->epoch, &epoch);
+    expect_eq("epoch", h->epoch, epoch & 15, rec);
+    rec->seen_ns = seen - offset_of_epoch(epoch);
+    checks++;
+    if (fabs(seen - expected) > max_time_error_ns) max_time_error_ns = fabs(seen - expected);
+    sum_time_error_ns += seen - expected;
+    time_samples++;
+    if (fabs(seen - expected) > tolerance_ns)
+        fail("port %d record at %.3f ns: time %.4f ns is off by %.4f ns", rec->port,
+             rec->mono_ns, seen, seen - expected);
+}
+
+static int content_matches(const rec_head_t *h, const exp_rec_t *rec)
+{
+    const unsigned char *octet = (const unsigned char *)&record_word[4];
+    int n = h->caplen < rec->caplen ? h->caplen : rec->caplen;
+    int i;
+    if (rec->type != h->type) return 0;
+    if (h->type != REC_FRAME) return FIELD(record_word[2], 1, 0) == rec->line_kind;
+    for (i = 0; i < n && HDR_OCTETS + i < record_words * 8; i++)
+        if (octet[i] != rec->data[i]) return 0;
+    return 1;
+}
+
+static void note_missing(const exp_rec_t *rec, const rec_head_t *h);
+
+static int wirelen_matches(const rec_head_t *h, const exp_rec_t *rec)
+{
+    return h->type != REC_FRAME || FIELD(record_word[2], 28, 28) ||
+           FIELD(record_word[2], 13, 0) == rec->wirelen;
+}
+
+/* The port's next expected record that this one can be, skipping what was lost */
+static exp_rec_t *match_record(const rec_head_t *h)
+{
+    port_queue_t *q = &queue[h->port];
+    double seen = head_time(h);
+    int loose = h->unlocked || h->late;
+    int k;
+
+    /* Unlocked or late times are not trusted, so match on content among the
+       next few records */
+    if (loose) {
+        int candidates = 0;
+        int pick = -1;
+        int j;
+
+        /* An unlocked time is still near the truth once the servo has
+           acquired, so look there first, then at the next few records */
+        for (k = q->head; k < q->count && pick < 0; k++) {
+            exp_rec_t *rec = &q->rec[k];
+            int epoch;
+            double expected;
+            if (rec->state != ST_PENDING) continue;
+            expected = expected_linear(rec, h->epoch, &epoch);
+            if (expected > seen + LOOSE_WINDOW_NS) break;
+            if (fabs(expected - seen) <= LOOSE_WINDOW_NS && content_matches(h, rec) &&
+                wirelen_matches(h, rec))
+                pick = k;
+        }
+        for (k = q->head; k < q->count && candidates < 8 && pick < 0; k++) {
+            exp_rec_t *rec = &q->rec[k];
+            if (rec->state != ST_PENDING) continue;
+            if (!rec->excusable) candidates++;
+            if (content_matches(h, rec) && wirelen_matches(h, rec)) pick = k;
+        }
+        if (pick < 0) return NULL;
+        for (j = q->head; j < pick; j++)
+            if (q->rec[j].state == ST_PENDING) {
+                q->rec[j].state = q->rec[j].excusable ? ST_EXCUSED : ST_MISSING;
+                if (q->rec[j].state == ST_MISSING) {
+                    note_missing(&q->rec[j], h);
+                }
+            }
+        q->head = pick + 1;
+        return &q->rec[pick];
+    }
+
+    /* Before the constant is known the window is wide */
+    while (q->head < q->count) {
+        exp_rec_t *rec = &q->rec[q->head];
+        double window = calibrated ? tolerance_ns + 1.0 : 100.0;
+        int epoch;
+        double expected;
+        if (rec->state != ST_PENDING) {
+            q->head++;
+            continue;
+        }
+        expected = expected_linear(rec, h->epoch, &epoch);
+        if (rec->type == h->type && (epoch & 15) == (h->epoch & 15) &&
+            fabs(seen - expected) <= window && content_matches(h, rec)) {
+            q->head++;
+            return rec;
+        }
+        if (expected > seen + window && (epoch & 15) == (h->epoch & 15)) return NULL;
+        rec->state = rec->excusable ? ST_EXCUSED : ST_MISSING;
+        if (rec->state == ST_MISSING) {
+            note_missing(rec, h);
+        }
+        q->head++;
+    }
+    return NULL;
+}
+
+static void note_missing(const exp_rec_t *rec, const rec_head_t *h)
+{
+    if (verbose)
+        printf("MODEL skipped: port %d %s at %.3f ns (kind %d, length %d, seq index %ld), at "
+               "record %llu.%05u ns\n", rec->port, rec->type == REC_FRAME ? "mPacket" : "line",
+               rec->mono_ns, rec->kind, rec->wirelen, rec->seq_index,
+               (unsigned long long)h->ns, h->frac);
+}
+
+static void add_marker(int source, long count, double first_ns, double last_ns)
+{
+    if (marker_count == marker_size) {
+        marker_size = marker_size ? 2 * marker_size : 64;
+        markers = (marker_t *)realloc(markers, (size_t)marker_size * sizeof *markers);
+    }
+    markers[marker_count].source = source;
+    markers[marker_count].count = count;
+    markers[marker_count].first_ns = first_ns;
+    markers[marker_count].last_ns = last_ns;
+    marker_count++;
+}
+
+/* A builder marker stands for the port's next records in time order */
+static void take_builder_marker(const rec_head_t *h)
+{
+    port_queue_t *q = &queue[h->port];
+    long count = FIELD(record_word[2], 31, 0);
+    long octets = (long)(record_word[2] >> 32);
+    long taken = 0;
+    long wirelen = 0;
+    double last = 0.0;
+    checks++;
+    while (q->head < q->count && taken < count) {
+        exp_rec_t *rec = &q->rec[q->head++];
+        if (rec->state != ST_PENDING) continue;
+        if (rec->excusable) {
+            rec->state = ST_EXCUSED;
+            continue;
+        }
+        rec->state = ST_DROPPED;
+        taken++;
+        wirelen += rec->wirelen;
+        last = rec->linear_ns;
+    }
+    builder_dropped += count;
+    if (verbose)
+        printf("MODEL builder marker port %d: %ld records, last at %.3f ns\n", h->port, count,
+               head_time(h));
+    if (taken != count)
+        fail("port %d: builder marker counts %ld records, %ld were pending", h->port, count, taken);
+    expect_eq("octets of a builder marker", octets, wirelen, &q->rec[q->head ? q->head - 1 : 0]);
+    if (fabs(head_time(h) - calibration_ns - last) > tolerance_ns + 1.0 && !h->unlocked)
+        fail("port %d: builder marker time %.3f ns, last dropped record at %.3f ns", h->port,
+             head_time(h), last);
+}
+
+static void take_step_marker(const rec_head_t *h)
+{
+    int k = (int)steps_seen++;
+    checks++;
+    if (k >= step_count) {
+        fail("time-step marker with no step");
+        return;
+    }
+    if ((h->epoch & 15) != ((k + 1) & 15))
+        fail("step marker %d: epoch %d", k, h->epoch);
+    {
+        double expected = linear_of(steps[k].at_mono_ns);
+        if (fabs(head_time(h) - expected) > 0.01)
+            fail("step marker %d: time %.4f ns, step instant %.4f ns", k, head_time(h), expected);
+        if ((long long)record_word[2] != (long long)floor(steps[k].offset_ns))
+            fail("step marker %d: offset change %lld, expected %.0f", k,
+                 (long long)record_word[2], steps[k].offset_ns);
+    }
+}
+
+int isl_model_record_end(void)
+{
+    rec_head_t h;
+    exp_rec_t *rec;
+    int errors_before = errors;
+
+    if (record_words < 4) {
+        fail("record of %d words", record_words);
+        record_words = 0;
+        return 1;
+    }
+    parse_head(&h);
+    records_seen++;
+    if (h.type == REC_PAD) {
+        record_words = 0;
+        return 0;
+    }
+    check_order(&h);
+
+    switch (h.type) {
+    case REC_FRAME:
+    case REC_LINE:
+        rec = match_record(&h);
+        if (!rec) {
+            port_queue_t *q = &queue[h.port];
+            fail("port %d: record of type %d at %llu.%05u ns (epoch %d, unlocked %d, late %d, "
+                 "wire length %d) matches no mPacket, next expected at %.3f ns", h.port, h.type,
+                 (unsigned long long)h.ns, h.frac, h.epoch, h.unlocked, h.late,
+                 FIELD(record_word[2], 13, 0),
+                 q->head < q->count ? q->rec[q->head].linear_ns + calibration_ns : -1.0);
+            if (verbose) {
+                int k;
+                for (k = q->head; k < q->count; k++)
+                    if (q->rec[k].state == ST_PENDING || (q->rec[k].wirelen == FIELD(record_word[2], 13, 0) &&
+                                                          content_matches(&h, &q->rec[k]))) {
+                        printf("MODEL   candidate %d: state %d at %.3f ns, length %d, excusable %d\n",
+                               k, q->rec[k].state, q->rec[k].linear_ns + calibration_ns,
+                               q->rec[k].wirelen, q->rec[k].excusable);
+                        if (q->rec[k].state == ST_PENDING) break;
+                    }
+            }
+            break;
+        }
+        rec->state = ST_MATCHED;
+        frames_matched++;
+        check_time(&h, rec);
+        if (h.type == REC_FRAME) {
+            check_frame_fields(&h, rec);
+        } else {
+            expect_eq("line kind", FIELD(record_word[2], 1, 0), rec->line_kind, rec);
+            expect_eq("ordered-set data", (long long)((record_word[2] >> 8) & 0xFFFFFF),
+                      rec->os_data, rec);
+            expect_eq("line record length", h.len, HDR_OCTETS, rec);
+            expect_eq("line record caplen", h.caplen, 0, rec);
+            expect_eq("unused bits of line word 2", (long long)(record_word[2] & ~0xFFFFFF03ULL),
+                      0, rec);
+            expect_eq("line word 3", (long long)record_word[3], 0, rec);
+        }
+        break;
+    case REC_DROP:
+        markers_seen++;
+        checks++;
+        if (h.len != HDR_OCTETS) fail("drop marker of %d octets", h.len);
+        if (h.source == 0) {
+            take_builder_marker(&h);
+        } else {
+            long count = FIELD(record_word[2], 31, 0);
+            packer_dropped += count;
+            if (h.port != 0) fail("packer drop marker with port %d", h.port);
+            add_marker(h.source, count, (double)record_word[3], head_time(&h));
+            if (verbose)
+                printf("MODEL drop marker source %d: %ld records from %llu to %llu ns\n",
+                       h.source, count, (unsigned long long)record_word[3],
+                       (unsigned long long)h.ns);
+        }
+        dropped_reported += FIELD(record_word[2], 31, 0);
+        break;
+    case REC_STEP:
+        markers_seen++;
+        take_step_marker(&h);
+        break;
+    default:
+        markers_seen++;
+        fail("record of type %d", h.type);
+        break;
+    }
+    record_words = 0;
+    return errors - errors_before;
+}
+
+static int covered_by_marker(const exp_rec_t *rec)
+{
+    int m;
+    for (m = 0; m < marker_count; m++)
+        if (rec->linear_ns + calibration_ns >= markers[m].first_ns - tolerance_ns - 1.0 &&
+            rec->linear_ns + calibration_ns <= markers[m].last_ns + tolerance_ns + 1.0)
+            return 1;
+    return 0;
+}
+
+int isl_model_finish(double cutoff_fs)
+{
+    double cutoff_ns = mono_of_fs(cutoff_fs);
+    long total = 0;
+    long excused = 0;
+    long missing = 0;
+    long uncovered = 0;
+    long excused_in_markers = 0;
+    int p;
+    for (p = 0; p < PORTS; p++) {
+        port_queue_t *q = &queue[p];
+        int i;
+        for (i = 0; i < q->count; i++) {
+            exp_rec_t *rec = &q->rec[i];
+            if (rec->mono_ns > cutoff_ns || rec->state == ST_FILTERED) continue;
+            total++;
+            if (rec->state == ST_PENDING) {
+                rec->state = rec->excusable ? ST_EXCUSED : ST_MISSING;
+                if (rec->state == ST_MISSING && verbose)
+                    printf("MODEL never seen: port %d at %.3f ns\n", p, rec->mono_ns);
+            }
+            if (rec->state == ST_EXCUSED) {
+                excused++;
+                if (covered_by_marker(rec)) excused_in_markers++;
+            }
+            if (rec->state == ST_MISSING) {
+                missing++;
+                if (!covered_by_marker(rec)) {
+                    uncovered++;
+                    if (uncovered <= 10)
+                        fail("port %d %s at %.3f ns (kind %d, length %d, check %d, flags %d%d%d%d%d%d) "
+                             "is neither recorded nor in a drop marker", p,
+                             rec->type == REC_FRAME ? "mPacket" : "line event", rec->mono_ns,
+                             rec->type == REC_FRAME ? rec->kind : rec->line_kind, rec->wirelen,
+                             rec->chk, rec->code_err, rec->giant, rec->runt, rec->frag_break,
+                             rec->bad_pre, rec->trunc);
+                }
+            }
+        }
+    }
+
+    /* What a reset may have taken can also have gone into a marker */
+    checks++;
+    missing += step_count - steps_seen;
+    if (packer_dropped < missing || packer_dropped > missing + excused_in_markers)
+        fail("exactly once: %ld records and step markers missing (%ld more may be lost to a "
+             "reset), packer markers count %ld", missing, excused_in_markers, packer_dropped);
+    printf("MEASURE model: %ld mPackets and line events sent, %ld records matched, %ld lost to "
+           "resets, %ld dropped by builders, %ld missing and %ld counted by packer markers, "
+           "%ld markers, %ld steps\n", total, frames_matched, excused, builder_dropped, missing,
+           packer_dropped, markers_seen, steps_seen);
+    printf("MEASURE model: %ld ties, %ld unlocked, %ld late, %ld truncated by resets, %ld line "
+           "events before a port took its configuration\n", ties_seen, unlocked_records,
+           late_records, truncated_seen, lines_before_adoption);
+    if (time_samples)
+        printf("MEASURE timestamp error against model: max %.4f ns, mean %.4f ns over %ld\n",
+               max_time_error_ns, sum_time_error_ns / (double)time_samples, time_samples);
+    return errors;
+}
+
+/* Largest timestamp difference of frames sent at one instant on two ports */
+double isl_model_pair(int port_a, int port_b, int report)
+{
+    double worst = 0.0;
+    double worst_raw = 0.0;
+    double sum = 0.0;
+    long n = 0;
+    int i;
+    int j;
+    port_queue_t *qa = &queue[port_a];
+    port_queue_t *qb = &queue[port_b];
+    for (i = 0, j = 0; i < qa->count; i++) {
+        exp_rec_t *a = &qa->rec[i];
+        if (a->group < 0 || a->state != ST_MATCHED) continue;
+        while (j < qb->count && (qb->rec[j].group < a->group || qb->rec[j].group < 0)) j++;
+        if (j < qb->count && qb->rec[j].group == a->group && qb->rec[j].state == ST_MATCHED) {
+            exp_rec_t *b = &qb->rec[j];
+            /* the errors against the exact arrival, so lane placement does not count */
+            double d = (a->seen_ns - a->mono_ns) - (b->seen_ns - b->mono_ns);
+            double raw = a->seen_ns - b->seen_ns;
+            if (fabs(d) > worst) worst = fabs(d);
+            if (fabs(raw) > worst_raw) worst_raw = fabs(raw);
+            sum += d;
+            n++;
+        }
+    }
+    if (report)
+        printf("MEASURE timestamp agreement ports %d and %d: max %.4f ns (raw difference max "
+               "%.4f ns), mean %.4f ns over %ld frames\n", port_a, port_b, worst, worst_raw,
+               n ? sum / (double)n : 0.0, n);
+    return n ? worst : 1.0e9;
+}
+
+/* Largest error of one port's grouped frames against the exact time */
+double isl_model_port_error(int port)
+{
+    double worst = 0.0;
+    int i;
+    port_queue_t *q = &queue[port];
+    for (i = 0; i < q->count; i++)
+        if (q->rec[i].group >= 0 && q->rec[i].state == ST_MATCHED &&
+            fabs(q->rec[i].seen_ns - calibration_ns - q->rec[i].mono_ns) > worst)
+            worst = fabs(q->rec[i].seen_ns - calibration_ns - q->rec[i].mono_ns);
+    return worst;
+}
+
+int isl_model_errors(void) { return errors; }
+int isl_model_checks(void) { return checks; }
+
+double isl_model_stat(int which)
+{
+    switch (which) {
+    case 0: return (double)records_seen;
+    case 1: return (double)frames_matched;
+    case 2: return (double)dropped_reported;
+    case 3: return max_time_error_ns;
+    case 4: return (double)markers_seen;
+    case 5: return (double)ties_seen;
+    case 6: return (double)steps_seen;
+    case 7: return (double)truncated_seen;
+    case 8: return (double)filtered_count[0];
+    case 9: return (double)filtered_count[1];
+    case 10: return (double)filtered_count[2];
+    case 11: return (double)filtered_count[3];
+    default: return 0.0;
+    }
+}
+
+/* ----------------------------------------------------------------------------
+ * Helpers
+ * ------------------------------------------------------------------------- */
+unsigned isl_model_crc32(unsigned crc, long long octets, int count)
+{
+    unsigned char buf[8];
+    int i;
+    for (i = 0; i < count && i < 8; i++) buf[i] = (unsigned char)((unsigned long long)octets >> (8 * i));
+    return (unsigned)crc32(crc, buf, (uInt)count);
+}
+
+/* ----------------------------------------------------------------------------
+ * Self-test
+ * ------------------------------------------------------------------------- */
+static int selftest_failures;
+
+static void self_expect(int condition, const char *what)
+{
+    if (!condition) {
+        selftest_failures++;
+        printf("MODEL SELFTEST FAILED: %s\n", what);
+    }
+}
+
+/* Burst of an mPacket: header, octets, check value, terminate */
+static void self_burst(int port, double t_fs, int kind, int frame, int frag,
+                       const unsigned char *octets, int count, uint32_t check)
+{
+    unsigned char symbols[MAX_SYMBOLS];
+    unsigned char ctrl[MAX_SYMBOLS];
+    int n = 0;
+    int i;
+    symbols[n] = CC_START;
+    ctrl[n++] = 1;
+    for (i = 0; i < (kind == KIND_CONT ? 5 : 6); i++) {
+        symbols[n] = PREAMBLE;
+        ctrl[n++] = 0;
+    }
+    if (kind == KIND_EXPRESS) symbols[n] = (unsigned char)code_table[CT_SMD_E];
+    else if (kind == KIND_START) symbols[n] = (unsigned char)code_table[CT_SMD_S0 + frame];
+    else symbols[n] = (unsigned char)code_table[CT_SMD_C0 + frame];
+    ctrl[n++] = 0;
+    if (kind == KIND_CONT) {
+        symbols[n] = (unsigned char)code_table[CT_FRAG0 + frag];
+        ctrl[n++] = 0;
+    }
+    for (i = 0; i < count; i++) {
+        symbols[n] = octets[i];
+        ctrl[n++] = 0;
+    }
+    for (i = 0; i < 4; i++) {
+        symbols[n] = (unsigned char)(check >> (8 * i));
+        ctrl[n++] = 0;
+    }
+    symbols[n] = CC_TERM;
+    ctrl[n++] = 1;
+
+    isl_model_burst_begin(port, t_fs, 320000.0);
+    for (i = 0; i < n; i += 8) {
+        long long chunk = 0;
+        int mask = 0;
+        int j;
+        int m = n - i < 8 ? n - i : 8;
+        for (j = 0; j < m; j++) {
+            chunk |= (long long)symbols[i + j] << (8 * j);
+            mask |= ctrl[i + j] << j;
+        }
+        isl_model_burst_symbols(chunk, mask, m);
+    }
+    isl_model_burst_end();
+}
+
+/* Record as the layout gives it, from an expected entry */
+static int encode_record(const exp_rec_t *rec, uint64_t *word)
+{
+    double linear = rec->linear_ns;
+    uint64_t ns = (uint64_t)floor(linear);
+    uint64_t frac = (uint64_t)floor((linear - floor(linear)) * 65536.0 + 0.5) & 0xFFFF;
+    int caplen = rec->type == REC_FRAME ? rec->caplen : 0;
+    int len = HDR_OCTETS + ((caplen + 7) & ~7);
+    int i;
+    memset(word, 0, (size_t)len);
+    word[0] = (uint64_t)len | (uint64_t)rec->type << 16 | (uint64_t)rec->port << 20 |
+              (uint64_t)(rec->epoch & 15) << 22 | (uint64_t)caplen << 32 | frac << 48;
+    word[1] = ns;
+    if (rec->type == REC_FRAME) {
+        word[2] = (uint64_t)rec->wirelen | (uint64_t)rec->chk << 14 | (uint64_t)rec->kind << 16 |
+                  (uint64_t)rec->frame << 19 | (uint64_t)rec->frag << 21 |
+                  (uint64_t)rec->code_err << 23 | (uint64_t)rec->giant << 24 |
+                  (uint64_t)rec->runt << 25 | (uint64_t)rec->frag_break << 26 |
+                  (uint64_t)rec->bad_pre << 27 | (uint64_t)rec->trunc << 28 |
+                  (uint64_t)rec->seq_index << 32;
+        for (i = 0; i < caplen; i++) ((unsigned char *)&word[4])[i] = rec->data[i];
+    } else {
+        word[2] = (uint64_t)rec->line_kind;
+    }
+    return len / 8;
+}
+
+static void feed_record(const uint64_t *word, int words)
+{
+    int i;
+    for (i = 0; i < words; i++) isl_model_record_word((long long)word[i]);
+    isl_model_record_end();
+}
+
+int isl_model_selftest(void)
+{
+    unsigned char frame[1600];
+    uint64_t word[256];
+    uLong crc;
+    int i;
+    int errors_before;
+
+    selftest_failures = 0;
+    isl_model_init(0);
+    isl_model_time_origin(0.0, 1.0);
+    isl_model_tolerance(0.5, 0.0);
+    for (i = 0; i < (int)sizeof frame; i++) frame[i] = (unsigned char)(i * 7 + 3);
+
+    /* express frames, good and bad FCS */
+    crc = crc32(0L, frame, 60);
+    self_burst(0, 1.0e6, KIND_EXPRESS, 0, 0, frame, 60, (uint32_t)crc);
+    self_burst(1, 1.0e6, KIND_EXPRESS, 0, 0, frame, 60, (uint32_t)crc ^ 1u);
+    self_expect(queue[0].rec[0].chk == CHK_FCS && queue[0].rec[0].wirelen == 64, "express FCS");
+    self_expect(queue[1].rec[0].chk == CHK_BAD, "bad FCS");
+    self_expect(fabs(queue[0].rec[0].mono_ns - (1.0 + 8 * 0.32)) < 1e-6, "first-octet time");
+
+    /* preempted frame of three fragments with an express frame between */
+    isl_model_port_config(2, 1, 1, 9216, 128, 0);
+    crc = crc32(0L, frame, 300);
+    self_burst(2, 2.0e6, KIND_START, 1, 0, frame, 300, (uint32_t)crc ^ 0xFFFFu);
+    self_burst(2, 3.0e6, KIND_EXPRESS, 0, 0, frame, 60, (uint32_t)crc32(0L, frame, 60));
+    crc = crc32(0L, frame, 700);
+    self_burst(2, 4.0e6, KIND_CONT, 1, 0, frame + 300, 400, (uint32_t)crc ^ 0xFFFFu);
+    crc = crc32(0L, frame, 1000);
+    self_burst(2, 5.0e6, KIND_CONT, 1, 1, frame + 700, 300, (uint32_t)crc);
+    self_expect(queue[2].rec[0].kind == KIND_START && queue[2].rec[0].chk == CHK_MCRC,
+                "start fragment mCRC");
+    self_expect(queue[2].rec[1].kind == KIND_EXPRESS && queue[2].rec[1].chk == CHK_FCS,
+                "express between fragments");
+    self_expect(queue[2].rec[2].kind == KIND_CONT && queue[2].rec[2].chk == CHK_MCRC &&
+                    queue[2].rec[2].frame == 1 && !queue[2].rec[2].frag_break,
+                "continuation mCRC");
+    self_expect(queue[2].rec[3].chk == CHK_FCS && queue[2].rec[3].frag == 1, "final FCS");
+
+    /* fragment count break: a continuation with count 2 after none */
+    isl_model_port_config(3, 1, 1, 9216, 128, 0);
+    crc = crc32(0L, frame, 200);
+    self_burst(3, 2.0e6, KIND_START, 0, 0, frame, 200, (uint32_t)crc ^ 0xFFFFu);
+    self_burst(3, 3.0e6, KIND_CONT, 0, 2, frame + 200, 100, 0);
+    self_expect(queue[3].rec[1].frag_break == 1, "fragment-count break");
+    self_burst(1, 2.0e6, KIND_START, 0, 0, frame, 200, (uint32_t)crc ^ 0xFFFFu);
+    self_expect(queue[1].rec[1].kind == KIND_BAD_SMD, "start with preemption off");
+
+    /* records in key order pass, wrong ones fail */
+    errors_before = errors;
+    feed_record(word, encode_record(&queue[0].rec[0], word));
+    feed_record(word, encode_record(&queue[1].rec[0], word));
+    for (i = 0; i < 4; i++) feed_record(word, encode_record(&queue[2].rec[i], word));
+    self_expect(errors == errors_before, "matching records raise no error");
+    self_expect(frames_matched == 6, "six records matched");
+
+    quiet = 1;
+    encode_record(&queue[3].rec[0], word);
+    word[2] ^= 1;
+    feed_record(word, 4 + ((queue[3].rec[0].caplen + 7) >> 3));
+    quiet = 0;
+    self_expect(errors == errors_before + 2, "wrong wire length and order are reported");
+
+    isl_model_init(0);
+    return selftest_failures;
+}

@@ -1,0 +1,61 @@
+/* =============================================================================
+ * isl_model.h : capture path reference model, DPI entry points
+ * ========================================================================== */
+
+#ifndef ISL_MODEL_H
+#define ISL_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ----------------------------------------------------------------------------
+ * Set-up
+ * ------------------------------------------------------------------------- */
+void     isl_model_init(int verbose);
+void     isl_model_port_config(int port, int enable, int preempt, int max_len, int snap,
+                               long long latcomp_fs);
+void     isl_model_code_entry(int index, int value);
+void     isl_model_port_filter(int port, int enable, int mask);
+void     isl_model_time_origin(double origin_fs, double ns_per_ns);
+void     isl_model_tolerance(double tolerance_ns, double settle_ns);
+
+/* ----------------------------------------------------------------------------
+ * Stimulus: one burst of lane symbols per call sequence
+ * ------------------------------------------------------------------------- */
+void     isl_model_burst_begin(int port, double first_slot_fs, double slot_fs);
+void     isl_model_burst_symbols(long long octets, int ctrl_mask, int count);
+int      isl_model_burst_end(void);
+void     isl_model_port_reset(int port, double assert_fs, double release_fs);
+void     isl_model_core_reset(double assert_fs, double key_ns);
+void     isl_model_clock_stop(int port, double stop_fs, double start_fs);
+void     isl_model_step(double at_mono_ns, long long offset_ns, int offset_frac);
+
+/* ----------------------------------------------------------------------------
+ * Checking: records in ring order, one 64-bit word at a time
+ * ------------------------------------------------------------------------- */
+void     isl_model_record_word(long long word);
+int      isl_model_record_end(void);
+int      isl_model_finish(double cutoff_fs);
+void     isl_model_group(int group);
+void     isl_model_allow_unlocked(int allowed);
+void     isl_model_absolute_check(int enable);
+double   isl_model_pair(int port_a, int port_b, int report);
+double   isl_model_port_error(int port);
+int      isl_model_errors(void);
+int      isl_model_checks(void);
+double   isl_model_stat(int which);
+
+/* ----------------------------------------------------------------------------
+ * Helpers for the stimulus
+ * ------------------------------------------------------------------------- */
+unsigned isl_model_crc32(unsigned crc, long long octets, int count);
+int      isl_model_selftest(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
