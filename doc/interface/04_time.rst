@@ -16,8 +16,10 @@ linear      monotonic time plus the offset, same encoding    record headers in t
 PTP         seconds [47:0] and nanoseconds [29:0]            registers, 1PPS
 ==========  ===============================================  =======================================
 
-The monotonic time starts at 0 when the core reset ends and advances in every
-core cycle by the increment, an integer number of nanoseconds [7:0] with a
+The monotonic time reads 0 until the seventh core clock edge after
+``core_rst_n`` rises (the fourth after the synchronized reset is released, the
+counter being a pipeline of skewed chunks), and from that edge on it advances
+at every edge by the increment, an integer number of nanoseconds [7:0] with a
 32-bit fraction. The fraction is carried to 2^-32 ns inside the counter and
 shown to 2^-16 ns. The reset increment is 0x2_8F5C28F6, which is 2.56 ns for the
 nominal 390.625 MHz clock. The monotonic time never steps and never runs
