@@ -247,6 +247,13 @@ module isl_capture_packer (
   reg [CW-1:0] out_records_reg;
   reg [CW-1:0] out_octets_reg;
 
+  localparam WAITW = `ISL_PK_CLOSE_WAIT_W;
+  localparam [WAITW-1:0] WAIT_LAST = `ISL_PK_CLOSE_WAIT - 1;
+
+  reg close_owed_reg;
+  reg [WAITW-1:0] close_wait_reg;
+  reg close_stuck_reg;
+
   reg [CW-1:0] cnt_records_reg;
   reg [CW-1:0] cnt_drops_reg;
   reg [CW-1:0] cnt_drop_octets_reg;
@@ -286,6 +293,16 @@ module isl_capture_packer (
   wire nb_empty = (nb_wr_reg == nb_rd_reg);
   wire [NBEW-1:0] nb_head = {nb_count_mem[nb_rd_reg[NBAW-1:0]], nb_first_mem[nb_rd_reg[NBAW-1:0]]};
 
+  // Only one close is in flight to the DMA, so a close never blocks the
+  // copier behind it. A record that needs a close is dropped when the close
+  // table is full or the close in flight has waited too long, to keep the
+  // lane moving while host memory is stopped.
+  wire can_close = !nb_full && !close_owed_reg;
+  wire close_blocked = nb_full || close_stuck_reg;
+  wire close_due = open && (stop_close_reg || timer_expired_reg || used_reg == capacity);
+  wire [USEW-1:0] used_both = used_item + {{(USEW - LENW) {1'b0}}, MARKER_WORDS};
+  wire item_needs_close = mk_pending ? (used_both > capacity) : (used_item > capacity);
+
   reg [2:0] action;
   reg close_flag_timer;
   reg close_flag_stop;
@@ -299,23 +316,29 @@ module isl_capture_packer (
         action = ACT_DROP;
       end
     end else if (!run) begin
-      if (open) begin
+      if (open && can_close) begin
         action          = pad_needed ? ACT_PAD : ACT_CLOSE;
         close_flag_stop = 1'b1;
       end else if (c_valid_reg) begin
         action = ACT_DROP;
       end
-    end else if (open && stop_close_reg) begin
-      action          = pad_needed ? ACT_PAD : ACT_CLOSE;
-      close_flag_stop = 1'b1;
-    end else if (open && (timer_expired_reg || used_reg == capacity)) begin
-      action           = pad_needed ? ACT_PAD : ACT_CLOSE;
-      close_flag_timer = timer_expired_reg;
+    end else if (close_due) begin
+      if (can_close) begin
+        action           = pad_needed ? ACT_PAD : ACT_CLOSE;
+        close_flag_stop  = stop_close_reg;
+        close_flag_timer = !stop_close_reg && timer_expired_reg;
+      end else if (c_valid_reg && close_blocked) begin
+        action = ACT_DROP;
+      end
     end else if (mk_at_start && !open) begin
       action = ACT_MARKER;
     end else if (c_valid_reg) begin
       if (too_big || !staging_fit) begin
         action = ACT_DROP;
+      end else if (item_needs_close && !can_close) begin
+        if (close_blocked) begin
+          action = ACT_DROP;
+        end
       end else if (mk_pending && used_marker > capacity) begin
         action = pad_needed ? ACT_PAD : ACT_CLOSE;
       end else if (mk_pending) begin
@@ -360,7 +383,7 @@ module isl_capture_packer (
         word0[`ISL_H0_TYPE] = `ISL_REC_PAD;
       end
       ACT_CLOSE: begin
-        op_valid                      = !nb_full;
+        op_valid                      = 1'b1;
         op_kind                       = `ISL_PKOP_CLOSE;
         op_payload[`ISL_PKCL_LINES]   = used_reg[USEW-1:3];
         op_payload[`ISL_PKCL_RECORDS] = buf_records_reg;
@@ -480,6 +503,9 @@ module isl_capture_packer (
       mk_octets_reg       <= {CW{1'b0}};
       mk_source_reg       <= `ISL_DROP_STAGING;
       nb_wr_reg           <= {(NBAW + 1) {1'b0}};
+      close_owed_reg      <= 1'b0;
+      close_wait_reg      <= {WAITW{1'b0}};
+      close_stuck_reg     <= 1'b0;
       nb_rd_reg           <= {(NBAW + 1) {1'b0}};
       out_records_reg     <= {CW{1'b0}};
       out_octets_reg      <= {CW{1'b0}};
@@ -489,6 +515,20 @@ module isl_capture_packer (
       cnt_markers_reg     <= {CW{1'b0}};
     end else begin
       free_reg <= stg_free_ptr;
+
+      // close in flight to the DMA
+      if (act_go && action == ACT_CLOSE) begin
+        close_owed_reg <= 1'b1;
+      end else if ((m_buf_valid && m_buf_ready) || recovered) begin
+        close_owed_reg <= 1'b0;
+      end
+      if (!close_owed_reg) begin
+        close_wait_reg  <= {WAITW{1'b0}};
+        close_stuck_reg <= 1'b0;
+      end else if (!close_stuck_reg) begin
+        close_wait_reg  <= close_wait_reg + 1'b1;
+        close_stuck_reg <= (close_wait_reg == WAIT_LAST);
+      end
 
       // close timer
       if (!open) begin

@@ -44,9 +44,10 @@ following cases, checked in this order before each record is placed:
 2. The close timer expires. The timer starts when the first record is placed in
    the buffer and expires CLOSE_TIMEOUT core cycles later (section 12).
    CLOSE_TIMEOUT 0 disables the timer. The buffer is closed before the next
-   record is placed. While no record arrives, the close reaches the DMA
-   between CLOSE_TIMEOUT and CLOSE_TIMEOUT + 16 core cycles after the record
-   lane handed over the buffer's first record.
+   record is placed. While no record arrives and the close can be made
+   (8.4), the close reaches the DMA between CLOSE_TIMEOUT and
+   CLOSE_TIMEOUT + 16 core cycles after the record lane handed over the
+   buffer's first record.
 3. The buffer is full (exactly ``B`` octets used).
 4. The next record to be placed, marker or copied record, does not fit in the
    rest of the buffer.
@@ -121,36 +122,58 @@ Word    Bits     Content
 TRIGGER (4) and STOPPED (5) records are not written in this release, because
 the trigger sequencers are not built.
 
-8.4 Staging and drops
----------------------
+8.4 Staging, closes and drops
+-----------------------------
 
 Staging holds 4,096 lines. The DMA frees lines as it writes them. With ``U``
 the staging lines from the DMA's free pointer up to and including the line that
-holds the last word placed, a record of ``L`` words is admitted when
+holds the last word placed, a record of ``L`` words is admitted to staging when
 
     ``U + ceil(L / 8) + 1 + m <= 4,095``
 
 where ``m`` is 1 while a drop marker is pending and 0 otherwise. The term 1
-keeps one line for a drop marker, so a marker never waits for space. A record
-longer than ``B`` is never admitted. A record that is not admitted is dropped
-whole, and its record buffer space is freed in order as if it had been copied.
-
-``U`` is taken with the DMA's free pointer as it stood one core cycle before
-the decision. A record is dropped only for lack of staging space, never for
-lack of a host buffer, because buffers are posted and written after their data
-is in staging.
-
-A dropped record is counted into the pending drop marker, which collects the
-count, the octets, the time of the first and of the last dropped record and a
-source. A pending staging marker (SOURCE 1) is written just before the next
-record that is admitted. It is placed under the rules of 8.1 and 8.2, so it may
-close the current buffer. A time-step marker is admitted and dropped like a
-copied record of 4 words.
+keeps one line for a drop marker, so a marker never waits for space. ``U`` is
+taken with the DMA's free pointer as it stood one core cycle before the
+decision.
 
 The packer keeps the record count, octets and first time of every buffer that
 is closed and whose completion has not been written, so that a DMA error can
-count them (8.6). It holds at most 64 such buffers. A further close waits until
-the DMA completes a buffer, and records wait in the record lane meanwhile.
+count them (8.6). This close table holds 64 buffers. At most one close is on
+its way to the DMA, so a close can be made only when the close table has room
+and the DMA has taken the previous close. A close that cannot be made is
+blocked when the close table holds 64 buffers, or when the previous close was
+made more than 512 core cycles before the decision and the DMA has still not
+taken it.
+
+A record needs a close when the open buffer must be closed before the record
+is placed (8.2). This is the case when capture has stopped, the close timer
+has expired or the buffer is full, and when the record does not fit in the
+rest of the buffer, counting the 4 words of a pending staging marker that
+would be written ahead of it.
+
+A record is dropped whole when any of the following holds at its decision:
+
+* The record is longer than ``B``.
+* Staging does not admit it.
+* It needs a close and the close is blocked.
+* Capture has stopped or the DMA has reported an error (8.6).
+
+A record that needs a close which cannot be made, but is not blocked, waits in
+the record lane, at the latest until 513 core cycles after the previous close
+was made. A buffer that is due to close is closed at the first
+decision at which the close can be made, whether or not a record is waiting.
+A record is never dropped for lack of a posted host buffer, because buffers
+are posted and written after their data is in staging.
+
+A dropped record has its record buffer space freed in order as if it had been
+copied, and is counted into the pending drop marker, which collects the count,
+the octets, the time of the first and of the last dropped record and a source.
+Every drop in this section counts with SOURCE 1 unless capture has stopped or
+the DMA has reported an error. A pending staging marker (SOURCE 1) is written
+just before the next record that is neither dropped nor waiting, and only
+then. It is placed under the rules of 8.1 and 8.2, so it may close the current
+buffer. A time-step marker is admitted, waits and is dropped like a copied
+record of 4 words.
 
 8.5 Time steps
 --------------
@@ -167,7 +190,9 @@ instant and before every record at or above it.
 Capture runs while the capture enable (CAPTURE_CTRL bit 0, section 10) is set
 and the DMA is running (section 9). When
 it stops, the open buffer is closed with flag bit 1, and every record that
-arrives is dropped into the pending marker with SOURCE 3. A pending staging
+arrives is dropped into the pending marker with SOURCE 3. When that close
+cannot be made at once (8.4), records that arrive meanwhile are dropped in
+the same way, and the close is made as soon as it can be. A pending staging
 marker is merged into this marker. When capture runs again, the marker is
 written at once as the first record of the next buffer, before any later
 record.
@@ -225,10 +250,12 @@ PK_MARKERS         drop and time-step markers placed
 Lane items are handled one at a time in lane order. Before each item, the
 packer first closes the open buffer if capture has stopped or the timer has
 expired or the buffer is full, then writes a pending stop or DMA error marker,
-then decides on the item. A close, a pad and a marker take one decision each,
-so they are placed in that order ahead of the item. A change of the capture
-enable, BUF_SIZE or CLOSE_TIMEOUT takes effect at the next decision, and BUF_SIZE must
-only be changed while capture is stopped and no buffer is open.
+then decides on the item. When a due close cannot be made, the item is dropped
+if the close is blocked and waits otherwise (8.4). A close, a pad and a marker
+take one decision each, so they are placed in that order ahead of the item. A
+change of the capture enable, BUF_SIZE or CLOSE_TIMEOUT takes effect at the
+next decision, and BUF_SIZE must only be changed while capture is stopped and
+no buffer is open.
 
 8.10 Reset
 ----------

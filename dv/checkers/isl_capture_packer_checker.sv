@@ -178,6 +178,27 @@ module isl_capture_packer_checker (
     a_used_in_buffer :
     assert property (@(posedge clk) disable iff (!rst_n)
         isl_capture_packer.used_reg <= isl_capture_packer.capacity);
+
+    // close in flight and lane progress
+    a_one_close_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.act_go && isl_capture_packer.action == 3'd2 |-> !isl_capture_packer.close_owed_reg);
+    a_close_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_buf_valid |-> isl_capture_packer.close_owed_reg);
+    a_copier_close_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !u_copier.op_empty && u_copier.op_kind == 2'd3 |-> !u_copier.close_busy);
+    a_lane_wait_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.c_valid_reg && isl_capture_packer.action == 3'd0
+        |-> isl_capture_packer.close_owed_reg && !isl_capture_packer.close_stuck_reg);
+    a_marker_before_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.act_go && isl_capture_packer.action == 3'd3 && !isl_capture_packer.mk_at_start
+        |-> isl_capture_packer.c_valid_reg
+            && (isl_capture_packer.can_close || !isl_capture_packer.item_needs_close));
+
     a_stop_marker_first :
     assert property (@(posedge clk) disable iff (!rst_n)
         isl_capture_packer.act_go && isl_capture_packer.action == 3'd3

@@ -50,4 +50,8 @@
 `define ISL_PK_OPEN_BUFS 64
 `define ISL_PK_OPEN_BUFS_AW 6
 
+// Cycles a close may wait for the DMA before records that need a close drop
+`define ISL_PK_CLOSE_WAIT 512
+`define ISL_PK_CLOSE_WAIT_W 10
+
 `endif

@@ -14,6 +14,8 @@ module tb;
     localparam TW = `ISL_TIME_W;
     localparam RB_WORDS = 4096;
     localparam MIN_CHECKS = 20000;
+    localparam CLOSE_TABLE = 64;
+    localparam CLOSE_WAIT = 512;
     localparam WATCHDOG = 2000000;
     localparam T_PAD = 4'd15;
     localparam T_DROP = 4'd2;
@@ -193,6 +195,8 @@ module tb;
     int unsigned              m_cnt_markers;
     int unsigned              m_cap;
     longint unsigned          last_closed_time;
+    bit                       m_close_frozen;
+    bit                       m_close_held;
     longint unsigned          lines_freed_base = 0;
 
     function automatic void model_reset();
@@ -216,6 +220,14 @@ module tb;
         m_cnt_drops = 0;
         m_cnt_drop_oct = 0;
         m_cnt_markers = 0;
+        m_close_frozen = 0;
+        m_close_held = 0;
+    endfunction
+
+    // A close cannot be made while the close table is full, or while the DMA
+    // takes no close and one is already waiting for it.
+    function automatic bit close_blocked();
+        return m_done_q.size() >= CLOSE_TABLE || (m_close_frozen && m_close_held);
     endfunction
 
     function automatic void put_word(input bit [63:0] w);
@@ -245,6 +257,7 @@ module tb;
         b.octets  = m_buf_octs;
         b.first   = m_buf_first;
         m_done_q.push_back(b);
+        if (m_close_frozen) m_close_held = 1;
         m_used     = 0;
         m_buf_recs = 0;
         m_buf_octs = 0;
@@ -269,7 +282,7 @@ module tb;
         mk_count  = 0;
         mk_octets = 0;
         mk_src    = SRC_STAGING;
-        if (m_used == m_cap) model_close(4'd0);
+        if (m_used == m_cap && !close_blocked()) model_close(4'd0);
     endfunction
 
     function automatic bit [3:0] merge_src(input bit [3:0] a, input bit [3:0] b);
@@ -301,6 +314,12 @@ module tb;
         return used_lines + (words + 7) / 8 + 1 + (mk_count != 0) <= 4095;
     endfunction
 
+    // A full buffer whose close was blocked closes as soon as the DMA lets it,
+    // before any later item.
+    function automatic void model_unblock();
+        if (m_used != 0 && m_used == m_cap) model_close(4'd0);
+    endfunction
+
     // One lane item. For a record, words holds the record as the builder wrote it.
     function automatic void model_item(input bit is_step, input bit [TW-1:0] mono, input bit late,
                                        input bit [3:0] new_epoch, input bit [TW-1:0] new_offset,
@@ -320,7 +339,18 @@ module tb;
             model_drop(lin, m_epoch, n, m_err ? SRC_DMA_ERR : SRC_STOPPED);
             return;
         end
+        if (m_used != 0 && m_used == m_cap) begin
+            if (close_blocked()) begin
+                model_drop(lin, m_epoch, n, SRC_STAGING);
+                return;
+            end
+            model_close(4'd0);
+        end
         if (n > m_cap || !staging_fits(n)) begin
+            model_drop(lin, m_epoch, n, SRC_STAGING);
+            return;
+        end
+        if (m_used + (mk_count != 0 ? 4 : 0) + n > m_cap && close_blocked()) begin
             model_drop(lin, m_epoch, n, SRC_STAGING);
             return;
         end
@@ -342,7 +372,7 @@ module tb;
             for (int k = 2; k < n; k++) put_word(words[k]);
         end
         count_record(lin[79:16], n * 8);
-        if (m_used == m_cap) model_close(4'd0);
+        if (m_used == m_cap && !close_blocked()) model_close(4'd0);
     endfunction
 
     function automatic void model_stop();
@@ -1077,6 +1107,130 @@ module tb;
         m_cap = 512;
     endtask
 
+    bit feeding = 0;
+
+    // Waits for the lane to empty and fails when it stops for longer than a
+    // close may wait.
+    task automatic wait_lane_moving(input string phase, output longint unsigned longest);
+        longint unsigned taken;
+        longint unsigned since;
+        taken   = items_taken;
+        since   = cycle;
+        longest = 0;
+        while (feeding || lane_q.size() != 0 || item_valid) begin
+            @(posedge clk);
+            if (items_taken != taken) begin
+                taken = items_taken;
+                since = cycle;
+            end
+            if (cycle - since > longest) longest = cycle - since;
+            if (cycle - since > 4 * CLOSE_WAIT)
+                $fatal(1, "%s: record lane held for %0d cycles", phase, cycle - since);
+        end
+    endtask
+
+    // Host memory stopped with 4 KiB buffers of 50 lines: the DMA takes every
+    // close but completes none, so the close table fills before staging does.
+    task automatic phase_close_table_full();
+        longint unsigned longest;
+        int unsigned     drops0;
+        cfg_buf_size = 9'd1;
+        m_cap = 512;
+        wait_drained();
+        while (m_done_q.size() != 0) @(posedge clk);
+        dma_freeze  = 1;
+        hold_done   = 1;
+        m_stg_check = 1;
+        m_free_line = free_abs;
+        drops0      = m_cnt_drops;
+        feeding     = 1;
+        fork
+            begin
+                for (int k = 0; k < 2 * CLOSE_TABLE + 200; k++) send_record(k % 4, 200);
+                feeding = 0;
+            end
+        join_none
+        wait_cycles(10);
+        wait_lane_moving("close table full", longest);
+        wait_cycles(200);
+        $display("MEASURE close table full: longest lane wait %0d cycles, %0d records dropped",
+                 longest, m_cnt_drops - drops0);
+        checks++;
+        if (m_done_q.size() != CLOSE_TABLE)
+            fail($sformatf("close table full: model holds %0d closed buffers", m_done_q.size()));
+        checks++;
+        if (m_cnt_drops - drops0 < 150) fail("close table full: too few records dropped");
+        check_counters("close table full");
+        m_stg_check = 0;
+        model_unblock();
+        dma_freeze = 0;
+        hold_done  = 0;
+        wait_drained();
+        while (m_done_q.size() != 0) @(posedge clk);
+        repeat (40) send_record($urandom_range(0, 3), $urandom_range(4, 200));
+        flush_and_check("close table full");
+    endtask
+
+    // The DMA takes no close for a long time. One close waits for it, and the
+    // records behind that need a close are dropped once it has waited too long.
+    task automatic phase_close_held();
+        longint unsigned longest;
+        longint unsigned close_at;
+        longint unsigned drop_at;
+        int unsigned     drops0;
+        cfg_buf_size = 9'd1;
+        m_cap = 512;
+        wait_drained();
+        while (buf_valid) @(posedge clk);
+        buf_ready_pct  = 0;
+        m_close_frozen = 1;
+        m_close_held   = 0;
+        drops0         = m_cnt_drops;
+        close_at       = 0;
+        drop_at        = 0;
+        @(posedge clk);
+        feeding = 1;
+        fork
+            begin
+                for (int k = 0; k < 300; k++) send_record(k % 4, 13);
+                feeding = 0;
+            end
+            begin
+                while (!buf_valid) @(posedge clk);
+                close_at = cycle;
+                while (counters[32+:32] == drops0) @(posedge clk);
+                drop_at = cycle;
+            end
+        join_none
+        wait_cycles(10);
+        wait_lane_moving("close held", longest);
+        wait_cycles(200);
+        $display("MEASURE close held: longest lane wait %0d cycles, %0d records dropped", longest,
+                 m_cnt_drops - drops0);
+        $display("MEASURE close held: first drop %0d cycles after the close was presented",
+                 drop_at - close_at);
+        checks++;
+        if (longest > CLOSE_WAIT + 64)
+            fail($sformatf("close held: lane waited %0d cycles", longest));
+        checks++;
+        if (drop_at < close_at + CLOSE_WAIT - 32 || drop_at > close_at + CLOSE_WAIT + 32)
+            fail($sformatf(
+                 "close held: first drop %0d cycles after the close, expected about %0d",
+                 drop_at - close_at,
+                 CLOSE_WAIT
+                 ));
+        checks++;
+        if (m_cnt_drops - drops0 < 200) fail("close held: too few records dropped");
+        check_counters("close held");
+        buf_ready_pct  = 70;
+        m_close_frozen = 0;
+        m_close_held   = 0;
+        model_unblock();
+        wait_drained();
+        repeat (60) send_record($urandom_range(0, 3), 13);
+        flush_and_check("close held");
+    endtask
+
     task automatic restart_dma();
         dma_discard = 0;
         next_rd = free_abs;
@@ -1171,6 +1325,8 @@ module tb;
         phase_stop_marker_full_buffer();
         phase_dma_error();
         phase_full_then_error();
+        phase_close_table_full();
+        phase_close_held();
         phase_random(3000);
         phase_reset_mid_traffic();
 
