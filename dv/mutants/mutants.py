@@ -170,7 +170,12 @@ def command_draw(args):
     control, data = candidates(rtl_files())
     control = [key for key in control if (key.split(":")[0], int(key.split(":")[1])) not in used]
     data = [key for key in data if (key.split(":")[0], int(key.split(":")[1])) not in used]
-    half = args.count // 2
+    if args.kind == "control":
+        half = args.count
+    elif args.kind == "data":
+        half = 0
+    else:
+        half = args.count // 2
     picked = [(key, "control") for key in shuf(control, half, args.seed)]
     picked += [(key, "data") for key in shuf(data, args.count - half, args.seed + 1)]
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
@@ -275,6 +280,7 @@ def main():
     draw = sub.add_parser("draw")
     draw.add_argument("--count", type=int, default=30)
     draw.add_argument("--seed", type=int, default=20261220)
+    draw.add_argument("--kind", choices=["both", "control", "data"], default="both")
     run = sub.add_parser("run")
     run.add_argument("--all", action="store_true")
     run.add_argument("--ids", default="")
