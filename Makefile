@@ -51,8 +51,9 @@ test-units: $(addprefix test-unit-,$(UNIT_TESTS))
 
 test-unit-%:
 	@seeds="$$(cat dv/unit/$*/seeds 2>/dev/null || echo $(SEEDS))"; \
-	flags="$$(cat dv/unit/$*/sim_flags 2>/dev/null)"; \
+	init="$$(cat dv/unit/$*/random_init 2>/dev/null)"; \
 	for s in $$seeds; do \
+	    flags=""; [ -z "$$init" ] || flags="$(call SIM_RANDOM_INIT,$$s,$$init)"; \
 	    $(SIM_RUN) $(BUILD)/unit/$* $$s dv/unit/$*/files.f tb \
 	        $(wildcard dv/unit/$*/*.c) -- $$flags || exit 1; \
 	done

@@ -7,11 +7,8 @@ TOP_MODEL  := dv/model/isl_model.c
 TOP_REGS   := $(BUILD)/top/sw/isl_tsn_regs.svh
 
 # The model calls zlib, which the simulator loads as a DPI library
-TOP_ZLIB   := -sv_lib $(basename $(firstword $(wildcard /usr/lib/*/libz.so /usr/lib/libz.so /usr/lib64/libz.so)))
+TOP_ZLIB   := $(call SIM_DPI_LIB,$(basename $(firstword $(wildcard /usr/lib/*/libz.so /usr/lib/libz.so /usr/lib64/libz.so))))
 
-# Random start state of the design, from the simulator's make include when it
-# defines one (argument: seed)
-SIM_RANDOM_INIT ?=
 
 $(TOP_REGS): sw/isl_tsn_regs.h dv/scripts/regs2svh.py
 	mkdir -p $(dir $@) && python3 dv/scripts/regs2svh.py $< $@
@@ -91,7 +88,7 @@ test-top-reset-core:
 	$(call top_run,reset_core,12,)
 
 test-top-random:
-	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s)) || exit 1; done
+	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
 
 test-top-pcapng:
 	$(call top_run,pcap,14,)
