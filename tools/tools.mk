@@ -4,6 +4,12 @@
 
 SIM_RUN    := tools/run_sim.sh
 
+# Random start state for one module's registers (arguments: seed, module)
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
+
+# A shared library that DPI calls reach (argument: path without suffix)
+SIM_DPI_LIB     = -sv_lib $(1)
+
 ELAB_CHECK  = mkdir -p $(BUILD)/elab && gatesyn lint --top $(TOP) --rules chip --no-latches \
               $(addprefix --ours ,$(shell grep -v '^+' $(MODELS_F))) -f $(RTL_F) +incdir+rtl/include \
               > $(BUILD)/elab/elab.log 2>&1; rc=$$?; tail -n 30 $(BUILD)/elab/elab.log; exit $$rc
