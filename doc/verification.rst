@@ -207,9 +207,9 @@ when its lane is not below the cut frame's
 3 Results
 =========
 
-The results below are from ``make test-top BUILD=build/verif`` on the
-integrated design of this release (commit a0d1811), which took 28 s with four
-jobs. Every run used the simulator with the checkers of ``dv/checkers`` bound.
+The results below are from ``make test`` on the integrated design of this
+release. Every run used the simulator with the checkers of ``dv/checkers``
+bound.
 
 The following table gives the outcome of each test.
 
@@ -218,7 +218,8 @@ Target                     Result  Figures
 =========================  ======  ==========================================================
 ``test-top-selftest``      pass    240 wire runs, AXI model 82 % of beats accepted
 ``test-top-smoke``         pass    4 frames, every field, interrupt raised
-``test-top-abstime``       fail    ``pps_out`` 4.0 cycles late, timestamps 12.8 ns early
+``test-top-abstime``       pass    ``pps_out`` on time to the cycle, timestamps 2.53 ns below the
+                                   exact first-octet time (3.1)
 ``test-top-throughput``    pass    124.0 M mPackets/s at 100.0 Gb/s of wire for 60 us, AXI
                                    data 112.6 Gb/s (56.3 % of cycles), 8,061 records, no drop
 ``test-top-timing``        pass    worst port error 0.017 ns, worst pair 0.016 ns
@@ -236,10 +237,10 @@ Target                     Result  Figures
                                    (601 expected, 8 within 200 ns of the key)
 ``test-top-bigrec``        pass    4 records counted by staging markers
 ``test-top-lines``         pass    32 line events, 4 before configuration not reported
-``test-top-stall``         fail    1,663 records dropped by the builders, none by the packer
+``test-top-stall``         pass    2,656 records dropped by the packer, none by the builders
 ``test-top-clockloss``     pass    one truncated record, BLD_TRUNCATED 1, no other loss
 ``test-top-config``        pass    136 and 175 mPackets filtered as the model counts
-``test-top-random``        pass    seeds 21, 22 and 23
+``test-top-random``        pass    seeds 21, 22 and 23, design from a random start state
 ``test-top-pcapng``        pass    154 frames written, 154 decoded by tshark
 =========================  ======  ==========================================================
 
@@ -260,17 +261,17 @@ Port clocks     Worst pair      Raw worst       Ports unlocked
 3.1 Known issues
 ----------------
 
-The following table lists the failing tests with their cause.
+The following table lists the failing tests and the open findings.
 
 =========================  ================================================================
 Test                       Issue
 =========================  ================================================================
-``test-top-abstime``       the monotonic time runs 4 to 5 core cycles behind the end of the
-                           core reset, seen both at ``pps_out`` and in every timestamp
 ``test-top-timing-sweep``  below about 25 ppm the servo has no beat flip within 100 us, so
                            ports keep their acquisition error of up to 0.63 ns
-``test-top-stall``         with staging full the record lane stalls and the builders drop
-                           records, where the packer should drop them
+``test-top-abstime``       record times lie 2.53 ns, one core cycle, below the exact
+                           first-octet time measured from the zero point of monotonic
+                           time. The test allows one cycle, because the specification does
+                           not yet fix which clock edge stands for a word at the pins
 =========================  ================================================================
 
 3.2 Verilator and random start state
@@ -287,10 +288,33 @@ design (``make verilate-top-selftest``) built in about 40 minutes and passed the
 self-test. The Verilator runs are not part of
 ``make test``.
 
-The random start state of the design needs a simulator option, which the make
-include passes as ``SIM_RANDOM_INIT`` when the simulator's own include defines
-it. With it set, the DMA checker reports a transfer at the first clock edge,
-before the synchronous reset has acted, so the random test runs from a known
-start state until that is settled.
+The random start state of the design comes from the simulator option that
+``SIM_RANDOM_INIT`` in ``tools/tools.mk`` passes. The random test and the
+integration test run the whole design from it.
 
+4 Planned Tests
+===============
 
+The following table lists the tests for rules that bind units not built yet.
+They join the suite with their units.
+
+=======================  ==========================================================
+Rule                     Test
+=======================  ==========================================================
+Interface 14.1           a 9,216-octet frame with a code error at octet 1,000, and two
+                         comparators deciding at octets 15 and 400, each arming a
+                         trigger with the 100 ns default delay, fire times checked
+Interface 14.2           a PTP step and a list change landing inside a 1,024-entry
+                         cycle, with minimum-size frames right after the instant and
+                         the gate state of each checked against the model
+Interface 14.3           4,096 streams by destination MAC and VID on all four ports,
+                         every replica identified and counted by FRER
+Design review DR-02      a two-stage sequence with the second event within a few ns of
+                         the window end at full load
+Design review DR-05      preempted frames on an ingress tap forwarded whole, latency and
+                         FRER counts checked
+Design review DR-09      replicas interleaved with other streams at every spacing from 1
+                         to 8, and software clears under traffic
+Design review DR-11      four ports of 64-octet R-TAG frames with a comparator matching
+                         every frame, event FIFO depth and trigger latency measured
+=======================  ==========================================================
