@@ -84,7 +84,7 @@ that measured each.
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Synthesis, slow corner, 2,560 ps, whole design | 389,371 cells (91,640 flops), 49 `fakeram7_256x256` and 64 `fakeregfile_128x64` macros, 209,630 um2; met with 74 ps to spare by the synthesis estimate before layout | `make synth` |
+| Synthesis, slow corner, 2,560 ps, whole design | 389,539 cells (91,652 flops), 49 `fakeram7_256x256` and 64 `fakeregfile_128x64` macros, 209,702 um2; met with 89 ps to spare by the synthesis estimate before layout | `make synth` |
 | Four ports at line rate, 65-octet frames, snap 128, AXI 80% acceptance and responses within 2 us, 40 us | 147.0 M records/s offered, 147.1 to 147.3 M written, no drop | `make test-integ-smoke` |
 | Pins to the record's last AXI beat, low load, 64 and 1,500-octet frames | 169 to 175 ns and 98 to 107 ns | `make test-integ-smoke` |
 | Record time against the pin time, locked ports at +/-100, +40, -30 ppm | within 0.038 ns | `make test-integ-smoke` |
@@ -92,10 +92,30 @@ that measured each.
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
 | Servo error per port at 10 ppm and below | up to 0.644 ns | `make test-unit-time_base` |
 | Receiver, pins to FIFO write | 6 receive cycles | `make test-unit-rx_port` |
+| Top level, worst-case traffic (65-octet and preempted frames), 80% acceptance, 2 us responses, 60 us | 124.0 M mPackets/s, no drop | `make test-top-throughput` |
+| Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
+| Same frame on two ports, +10/0 and 0/-10 ppm, after 100 us | 1.25 ns and 1.15 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
 | Mutants | 28 of 30 killed, 2 waived as equivalent (`dv/mutants/waivers.txt`) | `make mutants` |
 
 ## Known issues
 
 - Below about 25 ppm of port clock offset the servo cannot observe a static
-  sub-cycle phase, and a port's time error reaches 0.644 ns, so two ports can
-  disagree by more than the 1.0 ns target.
+  sub-cycle phase within 100 us, so two ports can disagree by up to 1.25 ns,
+  over the 1.0 ns target (`test-top-timing-sweep`, listed in
+  `dv/known_issues.txt`). Such ports also stay time-unlocked for up to 335 us.
+- Record times lie 2.53 ns, one core cycle, below the exact first-octet time
+  counted from the zero point of monotonic time. The specification does not yet
+  fix which clock edge stands for a word at the receive pins.
+- After a core reset alone, a port's time runs ahead until the servo acquires
+  it again, and after a port reset it restarts from 0. The record builder
+  replaces such first-octet times by a time on the first-octet scale and marks
+  the records time-unlocked (specification 6.9).
+- In the cycle in which one side of the receive FIFO sees the other side's
+  reset, the pointer flops can go metastable, and no simulation shows the
+  outcome.
+- The record builder's top module holds 640 lines, a little over the
+  600-line guide.
+- Layout, gate-level simulation, equivalence of the synthesized design,
+  coverage and formal proofs are not run yet. The top-level testbench also
+  builds in Verilator, in about 40 minutes, outside CI.
+- The analysis units listed under Features are not built.
