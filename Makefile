@@ -49,14 +49,18 @@ test:
 
 test-units: $(addprefix test-unit-,$(UNIT_TESTS))
 
-test-unit-%:
-	@seeds="$$(cat dv/unit/$*/seeds 2>/dev/null || echo $(SEEDS))"; \
-	init="$$(cat dv/unit/$*/random_init 2>/dev/null)"; \
+# One testbench folder on each of its seeds (arguments: folder, build folder)
+define run_seeded
+	@seeds="$$(cat $(1)/seeds 2>/dev/null || echo $(SEEDS))"; \
+	init="$$(cat $(1)/random_init 2>/dev/null)"; \
 	for s in $$seeds; do \
 	    flags=""; [ -z "$$init" ] || flags="$(call SIM_RANDOM_INIT,$$s,$$init)"; \
-	    $(SIM_RUN) $(BUILD)/unit/$* $$s dv/unit/$*/files.f tb \
-	        $(wildcard dv/unit/$*/*.c) -- $$flags || exit 1; \
+	    $(SIM_RUN) $(2) $$s $(1)/files.f tb $(wildcard $(1)/*.c) -- $$flags || exit 1; \
 	done
+endef
+
+test-unit-%:
+	$(call run_seeded,dv/unit/$*,$(BUILD)/unit/$*)
 
 # -----------------------------------------------------------------------------
 # Mutants (deliberate test bugs, applied to copies of the tree)
