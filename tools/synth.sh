@@ -21,5 +21,5 @@ gatesyn --top "$top" "${libs[@]}" --threads "$(nproc)" \
     --stat "$build/$top.stat" -o "$build/$top.v" \
     -f "$flist" +incdir+rtl/include >"$build/synth.log" 2>&1 || {
     tail -n 40 "$build/synth.log"; exit 1; }
-grep -iE "slack|period|violat" "$build/synth.log" | tail -n 20 || true
+grep -E "FLOW-04[06]" "$build/synth.log" || true
 tail -n 25 "$build/$top.stat"
