@@ -438,8 +438,8 @@ Character   Code    Use
 An mPacket begins with ``/S/`` on any lane. Its header is always eight octets,
 the ``/S/`` and the seven octets after it, so that its first data octet is the
 eighth octet after the ``/S/``. The data octets run up to the character that
-ends the mPacket, which is the first ``/T/`` or ``/S/`` after the header. The
-header is not searched for ``/T/`` or ``/S/``. The last four data octets are
+ends the mPacket, which is the first ``/T/``, ``/S/`` or ``/I/`` after the
+header. The header is not searched for them. The last four data octets are
 the check octets, and the length of an mPacket is its number of data octets,
 check octets included.
 
@@ -458,13 +458,25 @@ Back-to-back mPackets are received with any gap of one word boundary or more,
 that is with the ``/T/`` in one word and the next ``/S/`` in a later word, on
 any lanes.
 
+An ``/I/`` among the data octets also ends an mPacket, at its lane, with the
+code error flag. This is what the receiver sees when its receive clock stopped
+inside an mPacket (a cut) and the PCS resumed with idles, so the cut mPacket
+ends at the first idle after the clock returns and the next ``/S/`` starts a new
+mPacket. Other control characters inside the data do not end an mPacket.
+
 A ``/S/`` that lies in the same word as the end of the preceding mPacket A,
-after it, is accepted only when that end is on a lane below the lane of A's own
-``/S/``. The end of A is the lane of its ending ``/T/`` or ``/S/``, or for a
-giant the lane of the first octet after the cut (5.6). A ``/S/`` that is not
-accepted starts nothing, and the receiver is between mPackets from the next
-word on. When a ``/S/`` inside an mPacket ends it, that ``/S/`` starts the next
-mPacket under the same rule.
+after it, is accepted when that end is on a lane below the lane of A's own
+``/S/``. The end of A is the lane of its ending ``/T/``, ``/S/`` or ``/I/``, or
+for a giant the lane of the first octet after the cut (5.6). When a ``/S/``
+inside an mPacket ends it, that ``/S/`` starts the next mPacket under the same
+rule. A ``/S/`` at or after the end of A in that word that is not accepted
+still starts an mPacket B, which is received without data. B takes its header
+from the eight octets at its ``/S/`` and its timestamp from its own lane, as
+any mPacket. It ends at once with length 0 and the code error flag. The
+receiver then discards the octets that follow up to the next ``/T/`` or ``/S/``,
+searching from the third word after the word of B's ``/S/``, and that ``/S/``
+starts a new mPacket. The first ``/S/`` after a cut therefore always takes a
+sequence number (6.3) and becomes a record or a counted drop.
 
 5.3 Classification
 ------------------
@@ -592,7 +604,8 @@ runt              length below 64
 giant             more data octets than the maximum length
 code error        a control character among header octets 1 to 7 or among the
                   delivered data octets, including ``/E/``, or the mPacket
-                  ended with a ``/S/``
+                  ended with a ``/S/`` or an ``/I/``, or it is a ``/S/``
+                  received without data (5.2)
 bad SMD           kind bad SMD (5.3)
 bad preamble      a preamble octet other than 0x55 (5.3)
 fragment break    a continuation that does not resume the open frame (5.4)
@@ -609,8 +622,8 @@ Besides the flags at the end of an mPacket, the receiver marks code errors
 where they occur. A START entry carries CODE_ERR when a header octet 1 to 7
 holds a control character. A DATA entry carries WCODE when one of its own
 delivered data octets holds a control character, and WCODE_OCT gives the
-position (0 to 7) of the first such octet in the entry. An ending ``/S/`` and
-octets after a giant's cut are not delivered octets and set neither.
+position (0 to 7) of the first such octet in the entry. An ending ``/S/`` or
+``/I/`` and octets after a giant's cut are not delivered octets and set neither.
 
 5.7 Line Events
 ---------------
@@ -926,7 +939,9 @@ An mPacket is closed as truncated, with TRUNC set and CHECK 3, when its port is
 reset while it is in progress, or when 2,305 core cycles pass without an entry
 of it (16,384 octets at 8 octets per cycle plus a margin). Its record carries
 the octets received until then, so it still appears exactly once. CODE_ERR,
-GIANT and RUNT are 0 in a truncated record.
+GIANT and RUNT are 0 in a truncated record. Entries of an mPacket that arrive
+after it was closed, such as the rest of a cut mPacket when its receive clock
+returns (5.2), are discarded, and the next START is handled as usual.
 
 When the port's filter is enabled (FILTER_EN), an mPacket is kept only if it
 has at least one error class set in FILTER_MASK or at least one comparator set
@@ -1203,7 +1218,8 @@ following cases, checked in this order before each record is placed:
 2. The close timer expires. The timer starts when the first record is placed in
    the buffer and expires CLOSE_TIMEOUT core cycles later (section 12).
    CLOSE_TIMEOUT 0 disables the timer. The buffer is closed before the next
-   record is placed. While no record arrives and the close can be made
+   record is placed, and a pending staging drop marker is placed ahead of the
+   close when 8.4 allows it. While no record arrives and the close can be made
    (8.4), the close reaches the DMA between CLOSE_TIMEOUT and
    CLOSE_TIMEOUT + 16 core cycles after the record lane handed over the
    buffer's first record.
@@ -1259,8 +1275,8 @@ Word    Bits     Content
 0       31:28    SOURCE: 1 staging, 2 DMA error, 3 stopped
 0       63:48    FRAC of the last counted record's linear time
 1       63:0     linear time of the last counted record, ns
-2       31:0     records counted
-2       63:32    octets counted, the sum of the counted records' LEN
+2       31:0     records counted (8.4)
+2       63:32    octets counted, the sum of the counted records' LEN (8.4)
 3       63:0     linear time of the first counted record, ns
 ======  =======  ============================================================
 
@@ -1327,12 +1343,38 @@ are posted and written after their data is in staging.
 A dropped record has its record buffer space freed in order as if it had been
 copied, and is counted into the pending drop marker, which collects the count,
 the octets, the time of the first and of the last dropped record and a source.
-Every drop in this section counts with SOURCE 1 unless capture has stopped or
-the DMA has reported an error. A pending staging marker (SOURCE 1) is written
-just before the next record that is neither dropped nor waiting, and only
-then. It is placed under the rules of 8.1 and 8.2, so it may close the current
-buffer. A time-step marker is admitted, waits and is dropped like a copied
+A dropped record counts as one record of its LEN octets, with one exception. A
+drop marker of a record builder (SOURCE 0, section 6.5) counts as the records
+and octets that it counts itself (its word 2), so the frames it stands for are
+never hidden. Its time is its own record time. Every drop in this section
+counts with SOURCE 1 unless capture has stopped or the DMA has reported an
+error. A time-step marker is admitted, waits and is dropped like a copied
 record of 4 words.
+
+A pending staging marker (SOURCE 1) is placed under the rules of 8.1 and 8.2
+at the first decision at which one of the following holds:
+
+* The lane item is a record that staging admits with the marker pending and
+  that is placed, not dropped and not waiting. The marker is placed just
+  before it.
+* No lane item is waiting for a decision, or no buffer is open, and staging
+  admits the marker as a record of 4 words with ``m`` = 0.
+* The open buffer is due to close by its timer, the marker fits in the rest
+  of the buffer and ``U + 1 <= 4,095``. The marker takes the line kept for it
+  and is placed just before the close.
+
+A pending staging marker that does not fit in the rest of the open buffer
+closes it (case 4 of 8.2) at the first decision at which the close can be made.
+A marker of any source is not placed while the count of a dropped builder
+marker is still being read from its record buffer, which ends within 1,500
+core cycles of the drop. While the lane keeps presenting records that are
+dropped, the marker keeps counting them, so a run of drops makes one marker.
+
+With CLOSE_TIMEOUT above 0, and while staging admits the marker and closes can
+be made, a staging drop marker reaches the DMA in a buffer close at most
+CLOSE_TIMEOUT + 1,500 core cycles after the decision that dropped its first
+record. With CLOSE_TIMEOUT 0 it is placed by the same rules, and its buffer is
+closed only as 8.2 gives.
 
 8.5 Time steps
 --------------
@@ -1367,7 +1409,9 @@ of the open buffer, as dropped with SOURCE 2. It stops committing lines, takes
 no more records into staging, and drops every arriving record into the same
 marker. Once the DMA has freed every committed line, staging restarts at the
 first line after them with no buffer open. When capture runs again, the marker
-is written as the first record of the new buffer. A merged marker carries
+is written as the first record of the new buffer. A builder drop marker that
+was placed in staging and is lost to the error counts as one record of 32
+octets, because only its buffer's totals are kept. A merged marker carries
 SOURCE 2 if any of its records was lost to an error, else 3 if any was dropped
 while stopped, else 1.
 
@@ -1399,8 +1443,11 @@ Counter            Counts
 PK_RECORDS         records placed in staging, copied and markers, PAD excluded,
                    including those later lost to a DMA error
 PK_DROPS           records dropped (8.4, 8.6), DMA error losses and lost
-                   trigger notices (8.11) included
-PK_DROP_OCTETS     LEN of the dropped records, 32 for each lost trigger notice
+                   trigger notices (8.11) included, a dropped builder drop
+                   marker counted as the records it counts (8.4)
+PK_DROP_OCTETS     LEN of the dropped records, a dropped builder drop marker
+                   counted as the octets it counts, 32 for each lost trigger
+                   notice
 PK_MARKERS         drop, time-step, TRIGGER and STOPPED markers placed
 =================  ============================================================
 
@@ -1414,8 +1461,10 @@ lost.
 
 Lane items are handled one at a time in lane order. Before each item, the
 packer first closes the open buffer if capture has stopped or the timer has
-expired or the buffer is full, then writes a pending stop or DMA error marker,
-then decides on the item. When a due close cannot be made, the item is dropped
+expired or the buffer is full or a pending staging marker does not fit in it,
+placing a pending staging marker ahead of a timer close as 8.4 gives. It then
+writes a pending stop or DMA error marker, or a pending staging marker that 8.4
+lets it place, then decides on the item. When a due close cannot be made, the item is dropped
 if the close is blocked and waits otherwise (8.4). A close, a pad and a marker
 take one decision each, so they are placed in that order ahead of the item. A
 change of the capture enable, BUF_SIZE or CLOSE_TIMEOUT takes effect at the
