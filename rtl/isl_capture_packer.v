@@ -174,6 +174,8 @@ module isl_capture_packer (
 
   reg [CW-1:0] mk_count_reg;
   reg [CW-1:0] mk_octets_reg;
+  reg [CW-1:0] mk_extra_count_reg;
+  reg [CW-1:0] mk_extra_octets_reg;
   reg [NSW-1:0] mk_first_reg;
   reg [TW-1:0] mk_last_reg;
   reg [EW-1:0] mk_epoch_reg;
@@ -201,6 +203,11 @@ module isl_capture_packer (
 
   wire op_ready;
   wire copier_idle;
+  wire probe_done;
+  wire probe_valid;
+  wire [CW-1:0] probe_records;
+  wire [CW-1:0] probe_octets;
+  reg [2:0] probe_count_reg;
   wire close_pending;
   wire [PW-1:0] commit_ptr;
 
@@ -212,9 +219,12 @@ module isl_capture_packer (
   wire run = cfg_capture_en && dma_running && !err_reg && !trig_stopped_reg;
   wire mk_pending = (mk_count_reg != {CW{1'b0}});
   wire mk_at_start = mk_pending && (mk_source_reg != `ISL_DROP_STAGING);
+  wire mk_staging = mk_pending && (mk_source_reg == `ISL_DROP_STAGING);
+  wire probe_busy = (probe_count_reg != 3'd0);
   wire item_step = (c_kind == `ISL_ITEM_STEP);
   wire item_marker = (c_kind != `ISL_ITEM_RECORD);
   wire [LENW-1:0] item_words = item_marker ? MARKER_WORDS : c_len;
+  wire item_probe = !item_marker && (c_len == MARKER_WORDS);
   wire [13:0] item_octets = {item_words, 3'd0};
   wire [PW-1:0] alloc_line = pos_reg[POSW-1:3] + {{(PW - 1) {1'b0}}, (pos_reg[2:0] != 3'd0)};
   wire [PW-1:0] lines_used = alloc_line - free_reg;
@@ -224,6 +234,8 @@ module isl_capture_packer (
                                         + {{PW{1'b0}}, (item_words[2:0] != 3'd0)}
                                         + (mk_pending ? 14'd2 : 14'd1);
   wire staging_fit = (lines_after <= `ISL_PK_STG_LIMIT);
+  wire marker_admit = ({1'b0, lines_used} + 14'd2 <= `ISL_PK_STG_LIMIT);
+  wire marker_line = ({1'b0, lines_used} + 14'd1 <= `ISL_PK_STG_LIMIT);
   wire too_big = ({{(USEW - LENW) {1'b0}}, item_words} > capacity);
   wire [USEW-1:0] used_item = used_reg + {{(USEW - LENW) {1'b0}}, item_words};
   wire [USEW-1:0] used_marker = used_reg + {{(USEW - LENW) {1'b0}}, MARKER_WORDS};
@@ -240,7 +252,12 @@ module isl_capture_packer (
   // lane moving while host memory is stopped.
   wire can_close = !nb_full && !close_owed_reg;
   wire close_blocked = nb_full || close_stuck_reg;
-  wire close_due = open && (stop_close_reg || timer_expired_reg || used_reg == capacity);
+  // A staging marker goes into the line kept for it just before a timer
+  // close, and closes a buffer that has no room left for it.
+  wire marker_fits = (used_marker <= capacity);
+  wire close_due = open && (stop_close_reg || timer_expired_reg || used_reg == capacity ||
+                            (mk_staging && !marker_fits));
+  wire timer_marker = mk_staging && timer_expired_reg && !stop_close_reg && marker_fits && marker_line;
   wire [USEW-1:0] used_both = used_item + {{(USEW - LENW) {1'b0}}, MARKER_WORDS};
   wire item_needs_close = mk_pending ? (used_both > capacity) : (used_item > capacity);
 
@@ -264,15 +281,21 @@ module isl_capture_packer (
         action = ACT_DROP;
       end
     end else if (close_due) begin
-      if (can_close) begin
+      if (timer_marker) begin
+        if (!probe_busy) begin
+          action = ACT_MARKER;
+        end
+      end else if (can_close) begin
         action           = pad_needed ? ACT_PAD : ACT_CLOSE;
         close_flag_stop  = stop_close_reg;
         close_flag_timer = !stop_close_reg && timer_expired_reg;
       end else if (c_valid && close_blocked) begin
         action = ACT_DROP;
       end
-    end else if (mk_at_start && !open) begin
-      action = ACT_MARKER;
+    end else if (mk_pending && !open && (mk_at_start || marker_admit)) begin
+      if (!probe_busy) begin
+        action = ACT_MARKER;
+      end
     end else if (c_valid) begin
       if (too_big || !staging_fit) begin
         action = ACT_DROP;
@@ -283,7 +306,9 @@ module isl_capture_packer (
       end else if (mk_pending && used_marker > capacity) begin
         action = pad_needed ? ACT_PAD : ACT_CLOSE;
       end else if (mk_pending) begin
-        action = ACT_MARKER;
+        if (!probe_busy) begin
+          action = ACT_MARKER;
+        end
       end else if (used_item > capacity) begin
         action = pad_needed ? ACT_PAD : ACT_CLOSE;
       end else begin
@@ -333,16 +358,16 @@ module isl_capture_packer (
         op_payload[`ISL_PKCL_FLAGS]   = {2'b00, close_flag_stop, close_flag_timer};
       end
       ACT_MARKER: begin
-        op_valid              = 1'b1;
-        place_ns              = mk_last_reg[TW-1:FW];
-        word0[`ISL_H0_LEN]    = `ISL_PK_MARKER_OCTETS;
-        word0[`ISL_H0_TYPE]   = `ISL_REC_DROP;
-        word0[`ISL_H0_EPOCH]  = mk_epoch_reg;
+        op_valid = 1'b1;
+        place_ns = mk_last_reg[TW-1:FW];
+        word0[`ISL_H0_LEN] = `ISL_PK_MARKER_OCTETS;
+        word0[`ISL_H0_TYPE] = `ISL_REC_DROP;
+        word0[`ISL_H0_EPOCH] = mk_epoch_reg;
         word0[`ISL_H0_SOURCE] = mk_source_reg;
-        word0[`ISL_H0_FRAC]   = mk_last_reg[FW-1:0];
-        word1                 = mk_last_reg[TW-1:FW];
-        word2                 = {mk_octets_reg, mk_count_reg};
-        word3                 = mk_first_reg;
+        word0[`ISL_H0_FRAC] = mk_last_reg[FW-1:0];
+        word1 = mk_last_reg[TW-1:FW];
+        word2 = {mk_octets_reg + mk_extra_octets_reg, mk_count_reg + mk_extra_count_reg};
+        word3 = mk_first_reg;
       end
       ACT_PLACE: begin
         op_valid = 1'b1;
@@ -382,9 +407,10 @@ module isl_capture_packer (
         end
       end
       ACT_DROP: begin
-        op_valid = !item_marker;
-        op_kind  = `ISL_PKOP_DROP;
-        op_len   = c_len;
+        op_valid                    = !item_marker;
+        op_kind                     = `ISL_PKOP_DROP;
+        op_len                      = c_len;
+        op_payload[`ISL_PKDR_PROBE] = item_probe;
       end
       default: begin
       end
@@ -450,30 +476,45 @@ module isl_capture_packer (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pos_reg           <= {POSW{1'b0}};
-      used_reg          <= {USEW{1'b0}};
-      buf_records_reg   <= {CW{1'b0}};
-      buf_octets_reg    <= {NBOW{1'b0}};
-      timer_reg         <= {CW{1'b0}};
-      timer_expired_reg <= 1'b0;
-      err_reg           <= 1'b0;
-      stop_close_reg    <= 1'b0;
-      free_reg          <= {PW{1'b0}};
-      mk_count_reg      <= {CW{1'b0}};
-      mk_octets_reg     <= {CW{1'b0}};
-      mk_source_reg     <= `ISL_DROP_STAGING;
-      nb_wr_reg         <= {(NBAW + 1) {1'b0}};
-      close_owed_reg    <= 1'b0;
-      close_wait_reg    <= {WAITW{1'b0}};
-      close_stuck_reg   <= 1'b0;
-      trig_stopped_reg  <= 1'b0;
-      nb_rd_reg         <= {(NBAW + 1) {1'b0}};
-      out_records_reg   <= {CW{1'b0}};
-      out_octets_reg    <= {CW{1'b0}};
-      cnt_records_reg   <= {CW{1'b0}};
-      cnt_markers_reg   <= {CW{1'b0}};
+      pos_reg             <= {POSW{1'b0}};
+      used_reg            <= {USEW{1'b0}};
+      buf_records_reg     <= {CW{1'b0}};
+      buf_octets_reg      <= {NBOW{1'b0}};
+      timer_reg           <= {CW{1'b0}};
+      timer_expired_reg   <= 1'b0;
+      err_reg             <= 1'b0;
+      stop_close_reg      <= 1'b0;
+      free_reg            <= {PW{1'b0}};
+      mk_count_reg        <= {CW{1'b0}};
+      mk_octets_reg       <= {CW{1'b0}};
+      mk_extra_count_reg  <= {CW{1'b0}};
+      mk_extra_octets_reg <= {CW{1'b0}};
+      probe_count_reg     <= 3'd0;
+      mk_source_reg       <= `ISL_DROP_STAGING;
+      nb_wr_reg           <= {(NBAW + 1) {1'b0}};
+      close_owed_reg      <= 1'b0;
+      close_wait_reg      <= {WAITW{1'b0}};
+      close_stuck_reg     <= 1'b0;
+      trig_stopped_reg    <= 1'b0;
+      nb_rd_reg           <= {(NBAW + 1) {1'b0}};
+      out_records_reg     <= {CW{1'b0}};
+      out_octets_reg      <= {CW{1'b0}};
+      cnt_records_reg     <= {CW{1'b0}};
+      cnt_markers_reg     <= {CW{1'b0}};
     end else begin
       free_reg <= stg_free_ptr;
+
+      // Dropped builder markers add what they count once the copier has read
+      // them, and no marker is placed until then.
+      probe_count_reg <= probe_count_reg + {2'b00, act_go && action == ACT_DROP && item_probe}
+                         - {2'b00, probe_done};
+      if (act_go && action == ACT_MARKER) begin
+        mk_extra_count_reg  <= {CW{1'b0}};
+        mk_extra_octets_reg <= {CW{1'b0}};
+      end else if (probe_valid) begin
+        mk_extra_count_reg  <= mk_extra_count_reg + probe_records;
+        mk_extra_octets_reg <= mk_extra_octets_reg + probe_octets;
+      end
 
       // a decided STOPPED marker stops capture until the enable is cleared
       if (!cfg_capture_en) begin
@@ -619,18 +660,24 @@ module isl_capture_packer (
   // queue and error logic that forms them out of the counter's carry path.
   reg [CW-1:0] drops_inc_reg;
   reg [CW-1:0] drop_octets_inc_reg;
+  reg [CW-1:0] probe_drops_reg;
+  reg [CW-1:0] probe_drop_octets_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      drops_inc_reg       <= {CW{1'b0}};
-      drop_octets_inc_reg <= {CW{1'b0}};
-      cnt_drops_reg       <= {CW{1'b0}};
-      cnt_drop_octets_reg <= {CW{1'b0}};
+      drops_inc_reg         <= {CW{1'b0}};
+      drop_octets_inc_reg   <= {CW{1'b0}};
+      probe_drops_reg       <= {CW{1'b0}};
+      probe_drop_octets_reg <= {CW{1'b0}};
+      cnt_drops_reg         <= {CW{1'b0}};
+      cnt_drop_octets_reg   <= {CW{1'b0}};
     end else begin
-      drops_inc_reg       <= drops_add + {{(CW - 1) {1'b0}}, trig_lost};
-      drop_octets_inc_reg <= drop_octets_add + lost_octets;
-      cnt_drops_reg       <= cnt_drops_reg + drops_inc_reg;
-      cnt_drop_octets_reg <= cnt_drop_octets_reg + drop_octets_inc_reg;
+      drops_inc_reg         <= drops_add + {{(CW - 1) {1'b0}}, trig_lost};
+      drop_octets_inc_reg   <= drop_octets_add + lost_octets;
+      probe_drops_reg       <= probe_valid ? probe_records : {CW{1'b0}};
+      probe_drop_octets_reg <= probe_valid ? probe_octets : {CW{1'b0}};
+      cnt_drops_reg         <= cnt_drops_reg + drops_inc_reg + probe_drops_reg;
+      cnt_drop_octets_reg   <= cnt_drop_octets_reg + drop_octets_inc_reg + probe_drop_octets_reg;
     end
   end
 
@@ -643,33 +690,37 @@ module isl_capture_packer (
   wire                       line_end;
 
   isl_record_copier u_copier (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_op_valid   (op_valid && !err_start),
-      .s_op_ready   (op_ready),
-      .s_op_data    (op_data),
-      .close_discard(err_reg),
-      .restart      (recovered),
-      .idle         (copier_idle),
-      .m_rd_valid   (m_rd_valid),
-      .m_rd_ready   (m_rd_ready),
-      .m_rd_addr    (m_rd_addr),
-      .s_rd_valid   (s_rd_valid),
-      .s_rd_data    (s_rd_data),
-      .m_rel_valid  (m_rel_valid),
-      .m_rel_len    (m_rel_len),
-      .m_line_valid (line_valid),
-      .m_line_ready (line_ready),
-      .m_line_data  (line_data),
-      .m_line_end   (line_end),
-      .m_buf_valid  (m_buf_valid),
-      .m_buf_ready  (m_buf_ready),
-      .m_buf_lines  (m_buf_lines),
-      .m_buf_bytes  (m_buf_bytes),
-      .m_buf_records(m_buf_records),
-      .m_buf_first  (m_buf_first),
-      .m_buf_last   (m_buf_last),
-      .m_buf_flags  (m_buf_flags)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_op_valid     (op_valid && !err_start),
+      .s_op_ready     (op_ready),
+      .s_op_data      (op_data),
+      .close_discard  (err_reg),
+      .restart        (recovered),
+      .idle           (copier_idle),
+      .m_rd_valid     (m_rd_valid),
+      .m_rd_ready     (m_rd_ready),
+      .m_rd_addr      (m_rd_addr),
+      .s_rd_valid     (s_rd_valid),
+      .s_rd_data      (s_rd_data),
+      .m_rel_valid    (m_rel_valid),
+      .m_rel_len      (m_rel_len),
+      .m_probe_done   (probe_done),
+      .m_probe_valid  (probe_valid),
+      .m_probe_records(probe_records),
+      .m_probe_octets (probe_octets),
+      .m_line_valid   (line_valid),
+      .m_line_ready   (line_ready),
+      .m_line_data    (line_data),
+      .m_line_end     (line_end),
+      .m_buf_valid    (m_buf_valid),
+      .m_buf_ready    (m_buf_ready),
+      .m_buf_lines    (m_buf_lines),
+      .m_buf_bytes    (m_buf_bytes),
+      .m_buf_records  (m_buf_records),
+      .m_buf_first    (m_buf_first),
+      .m_buf_last     (m_buf_last),
+      .m_buf_flags    (m_buf_flags)
   );
 
   assign close_pending = m_buf_valid;

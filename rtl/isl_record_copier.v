@@ -23,6 +23,11 @@ module isl_record_copier (
     input  wire [ `ISL_PORTS*`ISL_RB_LINE_W-1:0] s_rd_data,
     output wire [                `ISL_PORTS-1:0] m_rel_valid,
     output wire [ `ISL_PORTS*`ISL_REC_LEN_W-1:0] m_rel_len,
+    // counts of dropped builder markers
+    output wire                                  m_probe_done,
+    output wire                                  m_probe_valid,
+    output wire [                `ISL_CNT_W-1:0] m_probe_records,
+    output wire [                `ISL_CNT_W-1:0] m_probe_octets,
     // staging lines
     output wire                                  m_line_valid,
     input  wire                                  m_line_ready,
@@ -79,8 +84,9 @@ module isl_record_copier (
   wire [1:0] in_extra = (in_tail == 4'd0) ? 2'd0 : ((in_tail <= 4'd8) ? 2'd1 : 2'd2);
   wire [RAW-1:0] in_lines = {1'b0, in_len[LENW-1:3]} + {{(RAW - 2) {1'b0}}, in_extra};
   wire [RQW-1:0] in_request = {s_op_data[`ISL_PKOP_PORT], in_addr[11:3], in_lines};
+  wire in_probe = (in_kind == `ISL_PKOP_DROP) && s_op_data[`ISL_PKOP_DATA_LSB+`ISL_PKDR_PROBE];
   wire op_push = s_op_valid && s_op_ready;
-  wire rq_push = op_push && (in_kind == `ISL_PKOP_COPY);
+  wire rq_push = op_push && ((in_kind == `ISL_PKOP_COPY) || in_probe);
   wire op_pop;
   wire rq_pop;
 
@@ -188,6 +194,8 @@ module isl_record_copier (
   wire unused_head = &{1'b0, op_head[15:7]};
   wire [LENW-1:0] op_len = op_head[`ISL_PKOP_LEN];
   wire [OW-`ISL_PKOP_DATA_LSB-1:0] op_payload = op_head[`ISL_PKOP_DATA];
+  wire op_probe = (op_kind == `ISL_PKOP_DROP) && op_payload[`ISL_PKDR_PROBE];
+  wire probe_last;
 
   reg [LENW-1:0] done_reg;
   // A full line waits in cur_reg until more data or the close arrives, so a
@@ -291,9 +299,11 @@ module isl_record_copier (
           end
         end
         `ISL_PKOP_DROP: begin
-          step               = 1'b1;
-          op_done            = 1'b1;
-          rel_pulse[op_port] = 1'b1;
+          step    = !op_probe || (ret_cnt_reg[op_port] != 3'd0);
+          op_done = step && probe_last;
+          if (op_done) begin
+            rel_pulse[op_port] = 1'b1;
+          end
         end
         default: begin
           if (close_discard) begin
@@ -325,12 +335,64 @@ module isl_record_copier (
 
   generate
     for (g = 0; g < P; g = g + 1) begin : g_port
-      assign fifo_pop[g] = step && (op_kind == `ISL_PKOP_COPY) && (op_port == g) && !op_empty;
+      assign fifo_pop[g] = step && ((op_kind == `ISL_PKOP_COPY) || op_probe) && (op_port == g) &&
+          !op_empty;
       assign m_rel_len[g*LENW+:LENW] = op_len;
     end
   endgenerate
 
   assign m_rel_valid = rel_pulse;
+
+  // =========================================================================
+  // Dropped builder markers
+  // =========================================================================
+  // A dropped record of marker length is read before its space is released.
+  // When it is a record builder's drop marker, the records and octets it
+  // counts replace the one record of 32 octets that the planner counted.
+  wire probe_two_lines = (op_offset > 3'd4);
+  wire probe_step = !op_empty && op_probe && step;
+  wire probe_w2_first = !(op_offset[2] && op_offset[1]);
+  wire [2:0] probe_w2_index = op_offset + 3'd2;
+
+  assign probe_last = !op_probe || !probe_two_lines || !first_chunk;
+
+  reg [7:0] probe_w0_reg;
+  reg [WORD-1:0] probe_w2_reg;
+  reg probe_fin_reg;
+  reg probe_done_reg;
+  reg probe_valid_reg;
+  reg [`ISL_CNT_W-1:0] probe_records_reg;
+  reg [`ISL_CNT_W-1:0] probe_octets_reg;
+
+  wire probe_hit = (probe_w0_reg[3:0] == `ISL_REC_DROP) && (probe_w0_reg[7:4] == `ISL_DROP_RECBUF);
+
+  always @(posedge clk) begin
+    if (probe_step && first_chunk) begin
+      probe_w0_reg <= {src_copy[op_offset*WORD+28+:4], src_copy[op_offset*WORD+16+:4]};
+    end
+    if (probe_step && (first_chunk == probe_w2_first)) begin
+      probe_w2_reg <= src_copy[probe_w2_index*WORD+:WORD];
+    end
+    probe_records_reg <= probe_w2_reg[31:0] - 1'b1;
+    probe_octets_reg  <= probe_w2_reg[63:32] - `ISL_PK_MARKER_OCTETS;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_fin_reg   <= 1'b0;
+      probe_done_reg  <= 1'b0;
+      probe_valid_reg <= 1'b0;
+    end else begin
+      probe_fin_reg   <= probe_step && probe_last;
+      probe_done_reg  <= probe_fin_reg;
+      probe_valid_reg <= probe_fin_reg && probe_hit;
+    end
+  end
+
+  assign m_probe_done    = probe_done_reg;
+  assign m_probe_valid   = probe_valid_reg;
+  assign m_probe_records = probe_records_reg;
+  assign m_probe_octets  = probe_octets_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -348,6 +410,8 @@ module isl_record_copier (
       wp_reg    <= wp_next;
       if (op_done) begin
         done_reg <= {LENW{1'b0}};
+      end else if (step && op_probe) begin
+        done_reg <= {{(LENW - 1) {1'b0}}, 1'b1};
       end else if (step) begin
         done_reg <= done_reg + {{(LENW - 4) {1'b0}}, chunk_words};
       end

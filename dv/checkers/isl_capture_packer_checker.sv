@@ -202,12 +202,32 @@ module isl_capture_packer_checker (
     a_lane_wait_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
         isl_capture_packer.c_valid && isl_capture_packer.action == 3'd0
-        |-> isl_capture_packer.close_owed_reg && !isl_capture_packer.close_stuck_reg);
-    a_marker_before_record :
+        |-> (isl_capture_packer.close_owed_reg && !isl_capture_packer.close_stuck_reg)
+            || isl_capture_packer.probe_busy);
+    a_staging_marker_placed :
     assert property (@(posedge clk) disable iff (!rst_n)
         isl_capture_packer.act_go && isl_capture_packer.action == 3'd3 && !isl_capture_packer.mk_at_start
-        |-> isl_capture_packer.c_valid
-            && (isl_capture_packer.can_close || !isl_capture_packer.item_needs_close));
+        |-> (isl_capture_packer.c_valid
+             && (isl_capture_packer.can_close || !isl_capture_packer.item_needs_close))
+            || (!isl_capture_packer.open && isl_capture_packer.marker_admit)
+            || isl_capture_packer.timer_marker);
+    a_timer_close_takes_marker :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.act_go && (isl_capture_packer.action == 3'd1 || isl_capture_packer.action == 3'd2)
+        && isl_capture_packer.close_flag_timer && isl_capture_packer.mk_staging
+        |-> !isl_capture_packer.marker_fits || !isl_capture_packer.marker_line);
+
+    // counts of dropped builder markers
+    a_marker_after_probes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.act_go && isl_capture_packer.action == 3'd3 |-> !isl_capture_packer.probe_busy);
+    a_probe_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.probe_count_reg <= 3'd6
+        && !(isl_capture_packer.probe_done && isl_capture_packer.probe_count_reg == 3'd0));
+    a_probe_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_copier.probe_step |-> u_copier.op_kind == 2'd2);
 
     a_stop_marker_first :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -38,6 +38,9 @@
 `define ISL_PKCP_EPOCH 83:80
 `define ISL_PKCP_LATE 84
 
+// DROP data: read the record first, it may be a builder's drop marker
+`define ISL_PKDR_PROBE 0
+
 // CLOSE data: buffer close values
 `define ISL_PKCL_LINES 14:0
 `define ISL_PKCL_RECORDS 46:15

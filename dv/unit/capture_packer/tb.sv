@@ -210,6 +210,7 @@ module tb;
     int unsigned              m_cnt_drop_oct;
     int unsigned              m_cnt_markers;
     int unsigned              m_cap;
+    int unsigned              m_builder_markers_dropped = 0;
     longint unsigned          last_closed_time;
     bit                       m_close_frozen;
     bit                       m_close_held;
@@ -309,20 +310,32 @@ module tb;
         return b;
     endfunction
 
+    // A dropped builder drop marker counts as what it counts itself.
     function automatic void model_drop(input bit [TW-1:0] lin, input bit [3:0] ep,
-                                       input int unsigned words, input bit [3:0] src);
+                                       input int unsigned words, input bit [3:0] src,
+                                       input bit [63:0] w0 = '0, input bit [63:0] w2 = '0);
+        int unsigned n_rec;
+        int unsigned n_oct;
+        n_rec = 1;
+        n_oct = words * 8;
+        if (words == 4 && w0[19:16] == T_DROP && w0[31:28] == 4'd0) begin
+            n_rec = w2[31:0];
+            n_oct = w2[63:32];
+            m_builder_markers_dropped++;
+        end
         if (mk_count == 0) begin
             mk_first = lin[79:16];
             mk_src   = src;
         end else begin
             mk_src = merge_src(mk_src, src);
         end
-        mk_count++;
-        mk_octets += words * 8;
+        mk_count += n_rec;
+        mk_octets += n_oct;
         mk_last  = lin;
         mk_epoch = ep;
-        m_cnt_drops++;
-        m_cnt_drop_oct += words * 8;
+        m_cnt_drops += n_rec;
+        m_cnt_drop_oct += n_oct;
+        model_marker_rules();
     endfunction
 
     function automatic bit staging_fits(input int unsigned words);
@@ -332,10 +345,44 @@ module tb;
         return used_lines + (words + 7) / 8 + 1 + (mk_count != 0) <= 4095;
     endfunction
 
+    // Staging admits a marker on its own, or holds the line kept for one
+    function automatic bit marker_admits(input int unsigned reserve);
+        longint unsigned used_lines;
+        if (!m_stg_check) return 1;
+        used_lines = (m_abs_pos + 7) / 8 - m_free_line;
+        return used_lines + 1 + reserve <= 4095;
+    endfunction
+
+    function automatic bit staging_marker_pending();
+        return mk_count != 0 && mk_src == SRC_STAGING && m_run && !m_err && !m_trig_stopped;
+    endfunction
+
+    // A pending staging marker closes a buffer it does not fit in, and opens
+    // the next one as soon as staging admits it.
+    bit m_lazy_marker = 0;
+
+    function automatic void model_marker_rules();
+        if (m_lazy_marker || !staging_marker_pending()) return;
+        if (m_used != 0 && m_used + 4 > m_cap) begin
+            if (close_blocked()) return;
+            model_close(4'd0);
+        end
+        if (m_used == 0 && marker_admits(1)) model_marker();
+    endfunction
+
+    // The close timer expires with no record waiting, and a pending staging
+    // marker goes ahead of the close.
+    function automatic void model_timer_close();
+        if (staging_marker_pending() && m_used != 0 && m_used + 4 <= m_cap && marker_admits(0))
+            model_marker();
+        model_close(4'b0001);
+    endfunction
+
     // A full buffer whose close was blocked closes as soon as the DMA lets it,
     // before any later item.
     function automatic void model_unblock();
         if (m_used != 0 && m_used == m_cap) model_close(4'd0);
+        model_marker_rules();
     endfunction
 
     // One lane item. For a record, words holds the record as the builder wrote it.
@@ -352,6 +399,8 @@ module tb;
         bit [TW-1:0] lin;
         bit [TW-1:0] delta;
         bit [63:0] w0;
+        bit [63:0] w0_in;
+        bit [63:0] w2_in;
         bit [TW-1:0] aux_lin;
         int unsigned n;
         bit is_step;
@@ -364,23 +413,28 @@ module tb;
         lin = mono + m_offset;
         aux_lin = mk_aux + m_offset;
         n   = (kind != 0) ? 4 : words.size();
+        if (kind == 0) begin
+            w0_in = words[0];
+            w2_in = words[2];
+        end
         if (!m_run || m_err || m_trig_stopped) begin
-            model_drop(lin, m_epoch, n, m_err ? SRC_DMA_ERR : SRC_STOPPED);
+            model_drop(lin, m_epoch, n, m_err ? SRC_DMA_ERR : SRC_STOPPED, w0_in, w2_in);
             return;
         end
-        if (m_used != 0 && m_used == m_cap) begin
+        if (m_used != 0 && (m_used == m_cap || (staging_marker_pending() && m_used + 4 > m_cap))) begin
             if (close_blocked()) begin
-                model_drop(lin, m_epoch, n, SRC_STAGING);
+                model_drop(lin, m_epoch, n, SRC_STAGING, w0_in, w2_in);
                 return;
             end
             model_close(4'd0);
+            model_marker_rules();
         end
         if (n > m_cap || !staging_fits(n)) begin
-            model_drop(lin, m_epoch, n, SRC_STAGING);
+            model_drop(lin, m_epoch, n, SRC_STAGING, w0_in, w2_in);
             return;
         end
         if (m_used + (mk_count != 0 ? 4 : 0) + n > m_cap && close_blocked()) begin
-            model_drop(lin, m_epoch, n, SRC_STAGING);
+            model_drop(lin, m_epoch, n, SRC_STAGING, w0_in, w2_in);
             return;
         end
         if (mk_count != 0) model_marker();
@@ -712,6 +766,31 @@ module tb;
         rb_free[port] -= words;
         rb_lens[port].push_back(words);
         model_lane(0, t_mono, late, 0, '0, rec);
+        lane_q.push_back(it);
+    endtask
+
+    // A drop marker of a record builder, which counts records it dropped
+    task automatic send_builder_marker(input int port);
+        bit    [63:0] rec[$];
+        item_t        it;
+        while (rb_free[port] < 4) @(posedge clk);
+        t_mono += {48'd0, 16'($urandom_range(0, 40)), 16'($urandom)};
+        rec.push_back({t_mono[15:0], 18'd0, 14'd0, 4'd0, 2'd0, 2'(port), T_DROP, 16'd32});
+        rec.push_back(t_mono[79:16]);
+        rec.push_back({32'($urandom_range(64, 900000)), 32'($urandom_range(1, 5000))});
+        rec.push_back({32'($urandom_range(0, 100000)), 32'($urandom)});
+        if (rb_wr[port] + 4 > RB_WORDS) rb_wrapped++;
+        it.kind = `ISL_ITEM_RECORD;
+        it.port = 2'(port);
+        it.t    = t_mono;
+        it.addr = 12'(rb_wr[port]);
+        it.len  = 11'd4;
+        it.late = 1'b0;
+        for (int k = 0; k < 4; k++) rb_mem[port][(rb_wr[port]+k)%RB_WORDS] = rec[k];
+        rb_wr[port] = (rb_wr[port] + 4) % RB_WORDS;
+        rb_free[port] -= 4;
+        rb_lens[port].push_back(4);
+        model_lane(0, t_mono, 1'b0, 0, '0, rec);
         lane_q.push_back(it);
     endtask
 
@@ -1126,11 +1205,15 @@ module tb;
         dma_freeze  = 1;
         m_stg_check = 1;
         m_free_line = free_abs;
-        for (int k = 0; k < 3000; k++) send_record(k % 4, 13 + (k % 3));
+        for (int k = 0; k < 3000; k++) begin
+            send_record(k % 4, 13 + (k % 3));
+            if (k % 97 == 5) send_builder_marker($urandom_range(0, 3));
+        end
         wait_lane_empty();
         wait_cycles(200);
         m_stg_check = 0;
-        dma_freeze  = 0;
+        model_marker_rules();
+        dma_freeze = 0;
         wait_drained();
         repeat (40) send_record($urandom_range(0, 3), $urandom_range(4, 24));
         flush_and_check("staging full");
@@ -1149,17 +1232,26 @@ module tb;
             dma_freeze  = 1;
             m_stg_check = 1;
             m_free_line = free_abs;
-            for (int k = 0; k < 2600; k++) send_record(k % 4, 13 + (k % 5));
+            for (int k = 0; k < 2600; k++) begin
+                send_record(k % 4, 13 + (k % 5));
+                if (k % 61 == 7) send_builder_marker(k % 4);
+            end
             wait_lane_empty();
             wait_cycles(200);
             if (mk_count == 0) fail("full then stop: no staging marker pending");
             cfg_capture_en = 1'b0;
             model_stop();
-            if (round == 1) repeat (10) send_record($urandom_range(0, 3), $urandom_range(4, 24));
+            if (round == 1) begin
+                repeat (10) begin
+                    send_record($urandom_range(0, 3), $urandom_range(4, 24));
+                    send_builder_marker($urandom_range(0, 3));
+                end
+            end
             wait_lane_empty();
             wait_cycles(100);
             m_stg_check = 0;
-            dma_freeze  = 0;
+            model_marker_rules();
+            dma_freeze = 0;
             wait_drained();
             cfg_capture_en = 1'b1;
             model_resume();
@@ -1185,6 +1277,9 @@ module tb;
         repeat (3) send_record(0, 34);
         checks++;
         if (m_used != 510) fail($sformatf("stop marker: model holds %0d words, not 510", m_used));
+        // The stalled copier holds back the close that the marker needs, so
+        // the stop comes first.
+        m_lazy_marker = 1;
         send_record(0, 600);
         wait_lane_empty();
         wait_cycles(20);
@@ -1193,6 +1288,7 @@ module tb;
 
         dma_running = 1'b0;
         model_stop();
+        m_lazy_marker = 0;
         wait_cycles(20);
         dma_running = 1'b1;
         model_resume();
@@ -1226,7 +1322,10 @@ module tb;
         buf_end_q.delete();
         hold_done   = 0;
         m_stg_check = 0;
-        repeat (10) send_record($urandom_range(0, 3), $urandom_range(4, 30));
+        repeat (10) begin
+            send_record($urandom_range(0, 3), $urandom_range(4, 30));
+            send_builder_marker($urandom_range(0, 3));
+        end
         wait_lane_empty();
         wait_cycles(300);
         while (free_abs != commit_abs || buf_valid) @(posedge clk);
@@ -1236,6 +1335,85 @@ module tb;
         flush_and_check("full then error");
         cfg_buf_size = 9'd1;
         m_cap = 512;
+    endtask
+
+    // Drops with no record after them. The pending staging marker goes into
+    // the line kept for it ahead of the timer close, or, when it does not fit
+    // the open buffer, closes it and opens the next. Each close must come
+    // within the timeout plus the stated 1,500 cycles of the first drop.
+    localparam MARKER_BOUND = 1500;
+    longint unsigned first_drop_at;
+    longint unsigned timer_close_at;
+    int unsigned     drops_seen;
+
+    always @(posedge clk) begin
+        if (rst_n && counters[32+:32] != drops_seen && first_drop_at == 0) first_drop_at = cycle;
+        if (rst_n && buf_valid && buf_ready && buf_flags[0] && timer_close_at == 0)
+            timer_close_at = cycle;
+        drops_seen <= counters[32+:32];
+    end
+
+    task automatic check_marker_bound(input string what, input int unsigned timeout);
+        while (timer_close_at == 0) @(posedge clk);
+        $display("MEASURE %s: timer close %0d cycles after the first drop (timeout %0d)", what,
+                 timer_close_at - first_drop_at, timeout);
+        checks++;
+        if (first_drop_at == 0 || timer_close_at < first_drop_at
+            || timer_close_at - first_drop_at > timeout + MARKER_BOUND)
+            fail($sformatf("%s: timer close %0d cycles after the first drop", what,
+                           timer_close_at - first_drop_at));
+    endtask
+
+    task automatic phase_marker_no_record();
+        int unsigned markers0;
+
+        // staging full with the DMA stopped, then silence
+        cfg_buf_size = 9'd16;
+        m_cap = 512 * 16;
+        cfg_close_timeout = 32'd9000;
+        wait_drained();
+        while (buf_valid) @(posedge clk);
+        dma_freeze  = 1;
+        m_stg_check = 1;
+        m_free_line = free_abs;
+        markers0 = m_builder_markers_dropped;
+        first_drop_at  = 0;
+        timer_close_at = 0;
+        for (int k = 0; k < 2700; k++) begin
+            send_record(k % 4, 13 + (k % 3));
+            if (k > 2300 && k % 17 == 0) send_builder_marker(k % 4);
+        end
+        wait_lane_empty();
+        checks++;
+        if (timer_close_at != 0) fail("no record: the timer closed the buffer before the lane emptied");
+        checks++;
+        if (m_builder_markers_dropped == markers0) fail("no record: no builder marker was dropped");
+        if (mk_count == 0) fail("no record: no staging marker pending");
+        model_timer_close();
+        check_marker_bound("full staging", 9000);
+        wait_cycles(50);
+        m_stg_check = 0;
+        dma_freeze = 0;
+        wait_drained();
+        flush_and_check("marker before a timer close");
+
+        // a record too long for the buffer, with the buffer too full for the marker
+        cfg_buf_size = 9'd1;
+        m_cap = 512;
+        cfg_close_timeout = 32'd2000;
+        first_drop_at  = 0;
+        timer_close_at = 0;
+        repeat (15) send_record(1, 34);
+        checks++;
+        if (m_used != 510) fail($sformatf("no record: model holds %0d words, not 510", m_used));
+        send_record(3, 600);
+        checks++;
+        if (mk_count != 0) fail("no record: staging marker still pending in the model");
+        model_timer_close();
+        check_marker_bound("full buffer", 2000);
+        cfg_close_timeout = 32'd0;
+        wait_drained();
+        flush_and_check("marker opens a buffer");
     endtask
 
     bit feeding = 0;
@@ -1414,6 +1592,7 @@ module tb;
                 send_step($urandom_range(0, 1) ? 64'sd777 : -64'sd123456);
             if ($urandom_range(0, 49) == 0) skip_words($urandom_range(0, 3), $urandom_range(0, 7));
             send_record($urandom_range(0, 3), len, $urandom_range(0, 19) == 0);
+            if ($urandom_range(0, 99) == 0) send_builder_marker($urandom_range(0, 3));
             if ($urandom_range(0, 9) == 0) lane_pct = $urandom_range(10, 100);
         end
         lane_pct = 100;
@@ -1455,6 +1634,7 @@ module tb;
         phase_stop();
         phase_staging_full();
         phase_full_then_stop();
+        phase_marker_no_record();
         phase_stop_marker_full_buffer();
         phase_dma_error();
         phase_full_then_error();
