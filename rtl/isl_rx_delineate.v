@@ -23,16 +23,19 @@ module isl_rx_delineate (
     output wire [ `ISL_LEN_W-1:0] m_len,
     output wire [            3:0] m_position,
     output wire [`ISL_LINE_W-1:0] m_line_kind,
-    output wire [           23:0] m_line_data
+    output wire [           23:0] m_line_data,
+    output wire                   late_start
 );
 
   // -------------------------------------------------------------------------
   // States
   // -------------------------------------------------------------------------
-  localparam STATE_W = 2;
-  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
-  localparam [STATE_W-1:0] STATE_DATA = 2'd1;
-  localparam [STATE_W-1:0] STATE_DISCARD = 2'd2;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_W-1:0] STATE_DATA = 3'd1;
+  localparam [STATE_W-1:0] STATE_DISCARD = 3'd2;
+  localparam [STATE_W-1:0] STATE_LATE_START = 3'd3;
+  localparam [STATE_W-1:0] STATE_LATE_END = 3'd4;
 
   localparam LANE_POS_W = 4;
   localparam OS_DATA_W = 24;
@@ -76,6 +79,9 @@ module isl_rx_delineate (
   reg     [ `ISL_LINE_W-1:0] run_kind_next;
   reg     [   OS_DATA_W-1:0] run_data_reg;
   reg     [   OS_DATA_W-1:0] run_data_next;
+  reg     [  `ISL_RXD_W-1:0] late_data_reg;
+  reg     [  `ISL_RXC_W-2:0] late_ctrl_reg;
+  reg     [             2:0] late_lane_reg;
 
   reg                        item_valid_reg;
   reg                        item_valid_next;
@@ -111,6 +117,7 @@ module isl_rx_delineate (
   reg     [  `ISL_LANES-1:0] prev_idle;
   reg     [  `ISL_LANES-1:0] aligned_start;
   reg     [  `ISL_LANES-1:0] aligned_term;
+  reg     [  `ISL_LANES-1:0] aligned_idle;
   integer                    lane;
 
   wire    [  `ISL_RXD_W-1:0] aligned_data = window_data[{1'b0, shift_reg, 3'b000}+:`ISL_RXD_W];
@@ -123,16 +130,20 @@ module isl_rx_delineate (
       prev_idle[lane]     = prev_ctrl[lane] && (prev_data[8*lane+:8] == `ISL_CC_IDLE);
       aligned_start[lane] = aligned_ctrl[lane] && (aligned_data[8*lane+:8] == `ISL_CC_START);
       aligned_term[lane]  = aligned_ctrl[lane] && (aligned_data[8*lane+:8] == `ISL_CC_TERM);
+      aligned_idle[lane]  = aligned_ctrl[lane] && (aligned_data[8*lane+:8] == `ISL_CC_IDLE);
     end
   end
 
   // -------------------------------------------------------------------------
   // Data word: end search and giant cut
   // -------------------------------------------------------------------------
-  wire [`ISL_LANES-1:0] aligned_ender = aligned_start | aligned_term;
+  // An idle inside the data is where a receive clock that stopped in the
+  // mPacket came back, so it ends the mPacket like a /T/.
+  wire [`ISL_LANES-1:0] aligned_ender = aligned_start | aligned_term | aligned_idle;
   wire [LANE_POS_W-1:0] ender_lane = first_lane(aligned_ender);
   wire ender_found = !ender_lane[3];
   wire ender_is_start = ender_found && aligned_start[ender_lane[2:0]];
+  wire ender_is_idle = ender_found && aligned_idle[ender_lane[2:0]];
 
   // The count never passes the maximum, which changes only within an
   // mPacket's first words and is at least 64.
@@ -144,6 +155,12 @@ module isl_rx_delineate (
   wire ctrl_before_end = |(aligned_ctrl & below_end);
   wire [LANE_POS_W-1:0] end_position = {1'b0, shift_reg} + end_bytes;
   wire prev_ender_after = |((prev_start | prev_term) & lanes_from({1'b0, end_position[2:0]}));
+
+  // A /S/ at or after an end in the older word is not seen again, so its
+  // header is kept and it is delivered in the next two cycles without data.
+  wire [`ISL_LANES-1:0] late_starts = prev_start & lanes_from({1'b0, end_position[2:0]});
+  wire late_found = !end_position[3] && (|late_starts);
+  wire [LANE_POS_W-1:0] late_lane = first_lane(late_starts);
 
   // -------------------------------------------------------------------------
   // Idle word: start search and line events
@@ -220,13 +237,18 @@ module isl_rx_delineate (
       STATE_DATA: begin
         item_valid_next = 1'b1;
         if (data_end) begin
-          item_type_next       = `ISL_RXI_END;
-          item_nbytes_next     = end_bytes;
-          item_giant_next      = cut;
-          item_code_err_next   = sticky_reg || ctrl_before_end || (!cut && ender_is_start);
+          item_type_next     = `ISL_RXI_END;
+          item_nbytes_next   = end_bytes;
+          item_giant_next    = cut;
+          item_code_err_next = sticky_reg || ctrl_before_end || (!cut && ender_is_start);
+          if (!cut && ender_is_idle) begin
+            item_code_err_next = 1'b1;
+          end
           item_code_lanes_next = aligned_ctrl & below_end;
           state_next           = STATE_IDLE;
-          if (cut) begin
+          if (late_found) begin
+            state_next = STATE_LATE_START;
+          end else if (cut) begin
             // A giant cut in the older word is followed by lanes that the
             // next cycle no longer sees, so a /T/ or /S/ there ends the discard.
             if (end_position[3]) begin
@@ -242,6 +264,27 @@ module isl_rx_delineate (
           count_next  = count_reg + 14'd8;
           sticky_next = sticky_reg || (|aligned_ctrl);
         end
+      end
+
+      STATE_LATE_START: begin
+        item_valid_next      = 1'b1;
+        item_type_next       = `ISL_RXI_HDR;
+        item_data_next       = late_data_reg;
+        item_code_lanes_next = {late_ctrl_reg, 1'b0};
+        item_position_next   = {1'b1, late_lane_reg};
+        state_next           = STATE_LATE_END;
+        count_next           = {`ISL_LEN_W{1'b0}};
+        sticky_next          = 1'b1;
+      end
+
+      STATE_LATE_END: begin
+        item_valid_next      = 1'b1;
+        item_type_next       = `ISL_RXI_END;
+        item_nbytes_next     = 4'd0;
+        item_code_err_next   = 1'b1;
+        item_code_lanes_next = {`ISL_RXC_W{1'b0}};
+        item_len_next        = {`ISL_LEN_W{1'b0}};
+        state_next           = STATE_DISCARD;
       end
 
       default: begin
@@ -300,6 +343,14 @@ module isl_rx_delineate (
   end
 
   always @(posedge clk) begin
+    if (state_reg == STATE_DATA && late_found) begin
+      late_data_reg <= window_data[{1'b0, late_lane[2:0], 3'b000}+:`ISL_RXD_W];
+      late_ctrl_reg <= window_ctrl[{1'b0, late_lane[2:0]}+1+:`ISL_RXC_W-1];
+      late_lane_reg <= late_lane[2:0];
+    end
+  end
+
+  always @(posedge clk) begin
     item_data_reg       <= item_data_next;
     item_nbytes_reg     <= item_nbytes_next;
     item_giant_reg      <= item_giant_next;
@@ -322,5 +373,6 @@ module isl_rx_delineate (
   assign m_position   = item_position_reg;
   assign m_line_kind  = item_line_kind_reg;
   assign m_line_data  = item_line_data_reg;
+  assign late_start   = (state_reg == STATE_LATE_START);
 
 endmodule

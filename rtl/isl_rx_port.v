@@ -132,6 +132,7 @@ module isl_rx_port (
   wire [            3:0] item_position;
   wire [`ISL_LINE_W-1:0] item_line_kind;
   wire [  OS_DATA_W-1:0] item_line_data;
+  wire                   item_late_start;
 
   isl_rx_delineate u_delineate (
       .clk         (clk),
@@ -151,7 +152,8 @@ module isl_rx_port (
       .m_len       (item_len),
       .m_position  (item_position),
       .m_line_kind (item_line_kind),
-      .m_line_data (item_line_data)
+      .m_line_data (item_line_data),
+      .late_start  (item_late_start)
   );
 
   reg [HALF_W-1:0] item_high_reg;
@@ -160,12 +162,15 @@ module isl_rx_port (
   reg [HALF_W-1:0] item_low_reg;
   reg              item_locked_reg;
 
+  // A start delivered a cycle late keeps the time of its own word.
   always @(posedge clk) begin
-    item_high_reg     <= prev_high_reg;
-    item_high_dec_reg <= prev_high_dec_reg;
-    item_high_inc_reg <= prev_high_inc_reg;
-    item_low_reg      <= prev_low_reg;
-    item_locked_reg   <= prev_locked_reg;
+    if (!item_late_start) begin
+      item_high_reg     <= prev_high_reg;
+      item_high_dec_reg <= prev_high_dec_reg;
+      item_high_inc_reg <= prev_high_inc_reg;
+      item_low_reg      <= prev_low_reg;
+      item_locked_reg   <= prev_locked_reg;
+    end
   end
 
   // -------------------------------------------------------------------------

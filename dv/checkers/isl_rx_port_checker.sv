@@ -14,7 +14,7 @@ module isl_rx_port_checker (
     input wire [           1:0] item_type,
     input wire                  hold_valid,
     input wire [           1:0] hold_type,
-    input wire [           1:0] state,
+    input wire [           2:0] state,
     input wire [`ISL_LEN_W-1:0] count,
     input wire [`ISL_LEN_W-1:0] max_len,
     input wire                  cfg_valid
@@ -23,7 +23,9 @@ module isl_rx_port_checker (
   localparam [1:0] ITEM_HDR = 2'd0;
   localparam [1:0] ITEM_DATA = 2'd1;
   localparam [1:0] ITEM_END = 2'd2;
-  localparam [1:0] STATE_UNUSED = 2'd3;
+  localparam [2:0] STATE_DISCARD = 3'd2;
+  localparam [2:0] STATE_LATE_START = 3'd3;
+  localparam [2:0] STATE_LATE_END = 3'd4;
 
   wire [           1:0] entry_type = m_entry[`ISL_RXE_TYPE];
   wire [           3:0] nbytes = m_entry[`ISL_RXD_NBYTES];
@@ -97,8 +99,19 @@ module isl_rx_port_checker (
   // Internal item stream
   // -------------------------------------------------------------------------
   a_state_known :
-  assert property (@(posedge clk) disable iff (!rst_n) state != STATE_UNUSED)
+  assert property (@(posedge clk) disable iff (!rst_n) state <= STATE_LATE_END)
   else $error("delineation in an unused state");
+
+  // a start received without data: header, empty end, then discard
+  a_late_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == STATE_LATE_START |=> state == STATE_LATE_END ##1 state == STATE_DISCARD)
+  else $error("late start not followed by its end and a discard");
+
+  a_late_items :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == STATE_LATE_START |=> item_valid && item_type == ITEM_HDR ##1 item_valid && item_type == ITEM_END)
+  else $error("late start without its header and end items");
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= max_len)

@@ -277,7 +277,8 @@ module tb;
   int                  stat_kind              [8];
   int                  stat_lane              [8];
   int                  stat_line_kind         [4];
-  int                  stat_dropped_start = 0;
+  int                  stat_late_start = 0;
+  int                  stat_idle_end = 0;
 
   function automatic void model_reset();
     m_enable        = 1'b0;
@@ -376,9 +377,11 @@ module tb;
   bit cur_ctrl[$];
 
   // Adopt the pending word at a start, then fix the timestamp
+  // A start delivered late (5.2) is judged and handed over one cycle later.
   function automatic void model_start(int w, int lane, bit [79:0] word_time, bit unlocked,
-                                      bit may_cut);
+                                      bit may_cut, int delay = 0);
     bit [79:0] base = word_time + offset_of(lane + 8);
+    w                = w + delay;
     cur.word         = w;
     cur.lane         = lane;
     cur.header_count = 0;
@@ -570,6 +573,8 @@ module tb;
   localparam MODE_HEADER = 1;
   localparam MODE_DATA = 2;
   localparam MODE_DISCARD = 3;
+  localparam MODE_LATE_HEADER = 4;
+  localparam MODE_SKIP = 5;
 
   int mode;
 
@@ -581,6 +586,7 @@ module tb;
 
   function automatic void model_segment(int first_cycle, int words, bit ends_in_reset);
     int blocked_word = -1;
+    int late_word = -1;
     mode = MODE_BETWEEN;
     for (int w = 0; w < words; w++) begin
       bit [7:0] d[8];
@@ -598,6 +604,8 @@ module tb;
         m_pending_valid = 1'b1;
         m_pending = sched_cfg_word[w];
       end
+      // After a start received without data the search resumes three words on.
+      if (mode == MODE_SKIP && w >= late_word + 3) mode = MODE_DISCARD;
 
       if (mode == MODE_BETWEEN && !has_start) model_line(w, word_time, d, c, cut_near);
       else m_run_valid = 1'b0;
@@ -605,7 +613,19 @@ module tb;
       for (int lane = 0; lane < 8; lane++) begin
         bit is_start = c[lane] && d[lane] == `ISL_CC_START;
         bit is_term = c[lane] && d[lane] == `ISL_CC_TERM;
+        bit is_idle = c[lane] && d[lane] == `ISL_CC_IDLE;
         case (mode)
+          MODE_LATE_HEADER: begin
+            cur.h[cur.header_count] = d[lane];
+            if (c[lane]) cur.header_code = 1'b1;
+            cur.header_count++;
+            if (cur.header_count == 7) begin
+              cur.code_err = 1'b1;
+              model_finish(1'b1, 1'b0, closed_near(late_word - 2, w + 10, words, ends_in_reset),
+                           late_word + 2);
+              mode = MODE_SKIP;
+            end
+          end
           MODE_HEADER: begin
             cur.h[cur.header_count] = d[lane];
             if (c[lane]) begin
@@ -616,8 +636,9 @@ module tb;
             if (cur.header_count == 7) mode = MODE_DATA;
           end
           MODE_DATA: begin
-            if (is_start || is_term) begin
-              if (is_start) cur.code_err = 1'b1;
+            if (is_start || is_term || is_idle) begin
+              if (is_start || is_idle) cur.code_err = 1'b1;
+              if (is_idle) stat_idle_end++;
               if (lane >= cur.lane) blocked_word = w;
               model_finish(1'b1, 1'b0, closed_near(cur.word - 2, w + 10, words, ends_in_reset), w);
               mode = MODE_BETWEEN;
@@ -639,8 +660,10 @@ module tb;
         // A start is taken in the same lane that ended the previous state.
         if (is_start && (mode == MODE_BETWEEN || mode == MODE_DISCARD)) begin
           if (blocked_word == w) begin
-            stat_dropped_start++;
-            mode = MODE_BETWEEN;
+            stat_late_start++;
+            late_word = w;
+            model_start(w, lane, word_time, sched_unlocked.exists(w + 1), cut_near, 1);
+            mode = MODE_LATE_HEADER;
           end else begin
             model_start(w, lane, word_time, sched_unlocked.exists(w + 1), cut_near);
             mode = MODE_HEADER;
@@ -875,6 +898,43 @@ module tb;
     run();
   endtask
 
+  // A receive clock that stops inside an mPacket comes back with idles, or
+  // with the next /S/ at once, for every pair of start and cut lanes. A /S/
+  // that the same-word rule refuses is received without data, and a /S/
+  // within three words after it is not searched.
+  task automatic test_cut();
+    bit [7:0] h[7];
+    bit [7:0] q[$];
+    header(0, 0, 0, h);
+    for (int s = 0; s < 8; s++) begin
+      for (int t = 0; t < 8; t++) begin
+        for (int variant = 0; variant < 3; variant++) begin
+          int length = 70;
+          to_lane(s);
+          while (((syms.size() + 8 + length) % 8) != t) length++;
+          payload(q, length);
+          mpacket(h, q, 1'b0);
+          case (variant)
+            0: express(64 + $urandom_range(0, 20), (t + 1 + $urandom_range(0, 6)) % 8);
+            1: express(64 + $urandom_range(0, 20));
+            default: begin
+              payload(q, $urandom_range(0, 6));
+              to_lane((t + 1 + $urandom_range(0, 6)) % 8);
+              mpacket(h, q);
+              express(64 + $urandom_range(0, 20), $urandom_range(0, 7));
+            end
+          endcase
+          to_word();
+          idles(8);
+          express(64, $urandom_range(0, 7));
+          to_word();
+          idles(8);
+        end
+      end
+    end
+    run();
+  endtask
+
   task automatic test_code_table(bit [127:0] table_codes);
     bit [7:0] h[7];
     bit [7:0] q[$];
@@ -1013,6 +1073,19 @@ module tb;
       end
       foreach (q[k]) begin
         if (i >= 8 && k == i * 3) put(1'b1, (i % 2) ? `ISL_CC_ERROR : `ISL_CC_IDLE);
+        else put(1'b0, q[k]);
+      end
+      put(1'b1, `ISL_CC_TERM);
+      idles($urandom_range(1, 20));
+    end
+    // An /E/ inside the data marks its octet and does not end the mPacket
+    for (int i = 0; i < 16; i++) begin
+      payload(q, 80);
+      to_lane($urandom_range(0, 7));
+      put(1'b1, `ISL_CC_START);
+      for (int k = 0; k < 7; k++) put(1'b0, h[k]);
+      foreach (q[k]) begin
+        if (k == 5 + i * 4) put(1'b1, `ISL_CC_ERROR);
         else put(1'b0, q[k]);
       end
       put(1'b1, `ISL_CC_TERM);
@@ -1376,6 +1449,7 @@ module tb;
     test_short();
     test_back_to_back();
     test_same_word();
+    test_cut();
     test_code_table(CODES_STD);
     for (int i = 0; i < 15; i++) shuffled[8*i+:8] = 8'h20 + 8'(i * 11);
     shuffled[127:120] = 8'h00;
@@ -1400,9 +1474,11 @@ module tb;
         "INFO starts %0d lines %0d giant %0d runt %0d code_err %0d fcs %0d mcrc %0d bad %0d none %0d",
         stat_starts, stat_lines, stat_giant, stat_runt, stat_code_err, stat_fcs, stat_mcrc,
         stat_bad, stat_none);
-    $display("INFO kinds %0d %0d %0d %0d %0d %0d  breaks %0d bad_pre %0d dropped starts %0d",
+    $display("INFO kinds %0d %0d %0d %0d %0d %0d  breaks %0d bad_pre %0d",
              stat_kind[0], stat_kind[1], stat_kind[2], stat_kind[3], stat_kind[4], stat_kind[5],
-             stat_break, stat_bad_pre, stat_dropped_start);
+             stat_break, stat_bad_pre);
+    $display("INFO starts received without data %0d, mPackets ended by an idle %0d",
+             stat_late_start, stat_idle_end);
     $display("INFO lanes %0d %0d %0d %0d %0d %0d %0d %0d  line kinds %0d %0d %0d %0d",
              stat_lane[0], stat_lane[1], stat_lane[2], stat_lane[3], stat_lane[4], stat_lane[5],
              stat_lane[6], stat_lane[7], stat_line_kind[0], stat_line_kind[1], stat_line_kind[2],
