@@ -118,6 +118,15 @@ START is the compensated first-octet time in port time, which the servo keeps
 equal to core monotonic time. A LINE entry is written when a run of errors or
 ordered sets starts, between mPackets.
 
+An idle among the data octets ends an mPacket, as a ``/T/`` would, with a code
+error. A ``/S/`` found after the end of an mPacket in the older of the two words
+that the delineation sees is not searched again in the next cycle, so its
+header is kept from the window of that cycle. The delineation then writes its
+START in the next cycle, with the time of its own word held back for it, and an
+empty last DATA entry with a code error in the cycle after, and discards up to
+the next ``/T/`` or ``/S/``. Such an mPacket therefore still takes a sequence
+number, one cycle later than a START in the same position would.
+
 3.2 Port configuration
 ----------------------
 
@@ -246,6 +255,12 @@ length in words) frees that many words from the oldest unreleased record. The
 packer releases records in the order their descriptors were issued for that
 port.
 
+A dropped record of four words is read before it is released, because it may be
+a record builder's drop marker. Its word 0 and word 2 come from one or two
+lines, depending on its offset in the line. When it is a builder's marker, the
+copier returns its record count less one and its octet count less 32, which the
+packer adds to the pending drop marker and to its drop counters.
+
 4.5 Record lane items
 ---------------------
 
@@ -282,7 +297,20 @@ been taken. A close gives the line count modulo 8,192 (a 1 MiB buffer has
 lines left to send modulo 8,192 exactly), the octets used, the record count and
 the first and last record times in linear ns.
 
-4.8 DMA status
+4.8 Packer planner
+------------------
+
+The planner decides one action per core cycle for the open buffer and the lane
+item at the head of the packer's intake: a pad, a close, a marker, a placed
+record or a dropped one. Every action other than a dropped marker item becomes
+an operation in the copier's queue of four, which the copier carries out in
+order, so a close always follows the lines of its buffer. A pending staging
+marker is placed in the cases of the interface specification, section 8.4. While
+any dropped record of four words is still being read (at most six), no marker
+is placed, so the counts of a dropped builder marker always join the marker that
+counted it. A record waiting for a marker therefore waits too.
+
+4.9 DMA status
 --------------
 
 ``dma_running`` is high while the DMA accepts data. ``dma_buf_done`` pulses for

@@ -224,3 +224,32 @@ The following table lists the findings of the third review.
      - minor
      - Corrected in the specifications
      - Document review
+
+The following table lists three places where the specification let a frame or
+a count disappear. The top-level testbench worked around them until they were
+closed in the specification and the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 10 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X-1
+     - A staging drop marker is written only ahead of the next record kept, so when traffic stops after a drop the host never learns of it
+     - serious
+     - The pending marker is placed as soon as staging admits it while no buffer is open, and at the latest ahead of the timer close in the line kept for it. A marker that does not fit the open buffer closes it. The specification states the bound of CLOSE_TIMEOUT + 1,500 core cycles
+     - ``unit/capture_packer`` (marker before a timer close with staging full, marker that opens a buffer, both without a later record and checked against the bound)
+   * - X-2
+     - A builder drop marker dropped in staging counts as one record, which hides the records and octets it counts
+     - serious
+     - The copier reads every dropped record of marker length, and a builder's marker counts as its own word 2 in the packer marker and the drop counters
+     - ``unit/capture_packer`` (builder markers dropped for staging space, while stopped and after a DMA error). A builder marker placed and then lost to an AXI error still counts as one record, as the specification states
+   * - X-3
+     - After a receive clock stops inside an mPacket, the next frame can be refused by the same-word rule with no sequence number and no count
+     - serious
+     - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number
+     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data), ``top/clockloss``

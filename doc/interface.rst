@@ -684,7 +684,8 @@ judges each mPacket against the pending word four cycles after its ``/S/``
 word was at the pins. For a word delivered in cycle ``r``, an mPacket whose
 ``/S/`` word is at the pins in cycle ``r - 3`` or later is judged against the
 new word, one at ``r - 5`` or earlier against the word it replaced, and one at
-``r - 4`` adopts neither.
+``r - 4`` adopts neither. An mPacket received without data (5.2) is judged one
+cycle later, so the same holds for it with ``r - 2``, ``r - 4`` and ``r - 3``.
 
 A line event is compensated with the latency compensation in use by the last
 mPacket received before its word, or by the reset values when there is none.
@@ -724,7 +725,8 @@ The receiver hands the start of an mPacket to the core side six receive cycles
 after its ``/S/`` word is at the pins, and the end of an mPacket, with its
 check result and flags, at most six receive cycles after the word that holds
 its last octet or its ending character. A line event follows its word by six
-receive cycles.
+receive cycles. An mPacket received without data (5.2) is handed over seven
+receive cycles after its ``/S/`` word, and its end one cycle later.
 
 6 Capture Records
 =================
@@ -1357,8 +1359,8 @@ at the first decision at which one of the following holds:
 * The lane item is a record that staging admits with the marker pending and
   that is placed, not dropped and not waiting. The marker is placed just
   before it.
-* No lane item is waiting for a decision, or no buffer is open, and staging
-  admits the marker as a record of 4 words with ``m`` = 0.
+* No buffer is open, and staging admits the marker as a record of 4 words
+  with ``m`` = 0.
 * The open buffer is due to close by its timer, the marker fits in the rest
   of the buffer and ``U + 1 <= 4,095``. The marker takes the line kept for it
   and is placed just before the close.
@@ -1367,8 +1369,10 @@ A pending staging marker that does not fit in the rest of the open buffer
 closes it (case 4 of 8.2) at the first decision at which the close can be made.
 A marker of any source is not placed while the count of a dropped builder
 marker is still being read from its record buffer, which ends within 1,500
-core cycles of the drop. While the lane keeps presenting records that are
-dropped, the marker keeps counting them, so a run of drops makes one marker.
+core cycles of the drop. An open buffer reaches the host only when it is
+closed, so a marker waits in it for the next record that is placed or for the
+close. While the lane keeps presenting records that are dropped, the marker
+keeps counting them, so a run of drops makes one marker.
 
 With CLOSE_TIMEOUT above 0, and while staging admits the marker and closes can
 be made, a staging drop marker reaches the DMA in a buffer close at most

@@ -269,19 +269,11 @@ Which instant a time counter value stands for         the rising edge that sampl
 Runt threshold per kind (5.6 says below 64, 6.3 says  below 64 octets for every kind, as 5.6 gives
 the minimum for its kind)
 Does STEP_OFFSET hold the change or the new offset    the change D of section 4.2
-Is a pending staging drop marker written when no      no, so each test ends with one short frame
-further record arrives
 Which mPackets take the old configuration right       those before the reset apply reaches the receiver
 after a core reset                                    may be captured, so they may be lost or counted
 How long an applied word takes to reach the receive   up to 200 ns, so mPackets that start in that time
 domain after its key (an mPacket that starts before   after the key may miss it
 it arrives takes neither word, 5.8)
-A builder drop marker dropped in staging counts as    not modelled, and a test that hits it fails
-one record, which hides its own count                 exactly-once
-After a receive clock stops inside an mPacket, idles  the test ends the cut frame with a ``/T/``. Without
-count as its data until ``/T/`` or ``/S/``, and the   it the next frame was lost with no SEQ and no count,
-next ``/S/`` is refused by the same-word rule of 5.2  which 5.2 allows but exactly-once does not
-when its lane is not below the cut frame's
 ====================================================  ====================================================
 
 2.3 Unit testbenches
@@ -295,7 +287,8 @@ seeds, with the unit's bound checker.
 Unit              What it checks
 ================  ==============================================================
 rx_port           delineation, code table, CRC and mCRC, errors, per-entry code
-                  errors, line events, timestamps
+                  errors, line events, timestamps, cuts ended by an idle or a
+                  ``/S/`` on every pair of lanes, starts received without data
 async_fifo        crossing under traffic, each reset alone, pointer clears
 time_base         PTP time, set, steps with the step lead, slew, 1PPS, servo
 bus_sync, ram     configuration crossing, RAM wrappers against their macros
@@ -303,7 +296,9 @@ record_builder    records, drops, filter with comparators, analysis fields,
                   adoption at the take cycle, time replacement
 event_merger      record lane order, ties, steps, late items, D_rec
 capture_packer    packing, buffer ends, timer, staging drops, steps, TRIGGER and
-                  STOPPED records, triggered stop, notice queue
+                  STOPPED records, triggered stop, notice queue, staging markers
+                  with no record after them within the stated bound, dropped
+                  builder drop markers counted by their content
 dma               descriptors, bursts, completions, errors, throughput
 regs              every register, apply, unit windows, first cycle after reset
 hdr_parser        every header form from scapy cases, comparators at every
