@@ -79,8 +79,8 @@ module isl_rx_delineate (
   reg     [ `ISL_LINE_W-1:0] run_kind_next;
   reg     [   OS_DATA_W-1:0] run_data_reg;
   reg     [   OS_DATA_W-1:0] run_data_next;
-  reg     [  `ISL_RXD_W-1:0] late_data_reg;
-  reg     [  `ISL_RXC_W-2:0] late_ctrl_reg;
+  reg     [  `ISL_RXD_W-1:0] older_data_reg;
+  reg     [  `ISL_RXC_W-1:0] older_ctrl_reg;
   reg     [             2:0] late_lane_reg;
 
   reg                        item_valid_reg;
@@ -156,11 +156,14 @@ module isl_rx_delineate (
   wire [LANE_POS_W-1:0] end_position = {1'b0, shift_reg} + end_bytes;
   wire prev_ender_after = |((prev_start | prev_term) & lanes_from({1'b0, end_position[2:0]}));
 
-  // A /S/ at or after an end in the older word is not seen again, so its
-  // header is kept and it is delivered in the next two cycles without data.
+  // A /S/ at or after an end in the older word is not searched in the next
+  // cycle, so it is delivered in the next two cycles without data, its header
+  // taken from a copy of that word.
   wire [`ISL_LANES-1:0] late_starts = prev_start & lanes_from({1'b0, end_position[2:0]});
   wire late_found = !end_position[3] && (|late_starts);
   wire [LANE_POS_W-1:0] late_lane = first_lane(late_starts);
+  wire [2*`ISL_RXD_W-1:0] late_window_data = {prev_data, older_data_reg};
+  wire [2*`ISL_RXC_W-1:0] late_window_ctrl = {prev_ctrl, older_ctrl_reg};
 
   // -------------------------------------------------------------------------
   // Idle word: start search and line events
@@ -269,8 +272,8 @@ module isl_rx_delineate (
       STATE_LATE_START: begin
         item_valid_next      = 1'b1;
         item_type_next       = `ISL_RXI_HDR;
-        item_data_next       = late_data_reg;
-        item_code_lanes_next = {late_ctrl_reg, 1'b0};
+        item_data_next       = late_window_data[{1'b0, late_lane_reg, 3'b000}+:`ISL_RXD_W];
+        item_code_lanes_next = {late_window_ctrl[{1'b0, late_lane_reg}+1+:`ISL_RXC_W-1], 1'b0};
         item_position_next   = {1'b1, late_lane_reg};
         state_next           = STATE_LATE_END;
         count_next           = {`ISL_LEN_W{1'b0}};
@@ -343,11 +346,9 @@ module isl_rx_delineate (
   end
 
   always @(posedge clk) begin
-    if (state_reg == STATE_DATA && late_found) begin
-      late_data_reg <= window_data[{1'b0, late_lane[2:0], 3'b000}+:`ISL_RXD_W];
-      late_ctrl_reg <= window_ctrl[{1'b0, late_lane[2:0]}+1+:`ISL_RXC_W-1];
-      late_lane_reg <= late_lane[2:0];
-    end
+    older_data_reg <= prev_data;
+    older_ctrl_reg <= prev_ctrl;
+    late_lane_reg  <= late_lane[2:0];
   end
 
   always @(posedge clk) begin
