@@ -1361,9 +1361,9 @@ at the first decision at which one of the following holds:
   before it.
 * No buffer is open, and staging admits the marker as a record of 4 words
   with ``m`` = 0.
-* The open buffer is due to close by its timer, the marker fits in the rest
-  of the buffer and ``U + 1 <= 4,095``. The marker takes the line kept for it
-  and is placed just before the close.
+* The open buffer is due to close by its timer, the close can be made, the
+  marker fits in the rest of the buffer and ``U + 1 <= 4,095``. The marker
+  takes the line kept for it and is placed just before the close.
 
 A pending staging marker that does not fit in the rest of the open buffer
 closes it (case 4 of 8.2) at the first decision at which the close can be made.

@@ -257,7 +257,8 @@ module isl_capture_packer (
   wire marker_fits = (used_marker <= capacity);
   wire close_due = open && (stop_close_reg || timer_expired_reg || used_reg == capacity ||
                             (mk_staging && !marker_fits));
-  wire timer_marker = mk_staging && timer_expired_reg && !stop_close_reg && marker_fits && marker_line;
+  wire timer_marker = mk_staging && timer_expired_reg && !stop_close_reg && marker_fits && marker_line &&
+      can_close;
   wire [USEW-1:0] used_both = used_item + {{(USEW - LENW) {1'b0}}, MARKER_WORDS};
   wire item_needs_close = mk_pending ? (used_both > capacity) : (used_item > capacity);
 

@@ -162,6 +162,7 @@ module isl_rx_delineate (
   wire [`ISL_LANES-1:0] late_starts = prev_start & lanes_from({1'b0, end_position[2:0]});
   wire late_found = !end_position[3] && (|late_starts);
   wire [LANE_POS_W-1:0] late_lane = first_lane(late_starts);
+  wire unused_late_lane = late_lane[3];
   wire [2*`ISL_RXD_W-1:0] late_window_data = {prev_data, older_data_reg};
   wire [2*`ISL_RXC_W-1:0] late_window_ctrl = {prev_ctrl, older_ctrl_reg};
 
