@@ -1309,7 +1309,7 @@ holds the last word placed, a record of ``L`` words is admitted to staging when
     ``U + ceil(L / 8) + 1 + m <= 4,095``
 
 where ``m`` is 1 while a drop marker is pending and 0 otherwise. The term 1
-keeps one line for a drop marker, so a marker never waits for space. ``U`` is
+keeps one line for a drop marker. ``U`` is
 taken with the DMA's free pointer as it stood one core cycle before the
 decision.
 

@@ -211,6 +211,10 @@ module isl_capture_packer_checker (
              && (isl_capture_packer.can_close || !isl_capture_packer.item_needs_close))
             || (!isl_capture_packer.open && isl_capture_packer.marker_admit)
             || isl_capture_packer.timer_marker);
+    a_marker_only_before_close :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.act_go && isl_capture_packer.action == 3'd3 && isl_capture_packer.close_due
+        |-> isl_capture_packer.can_close);
     a_timer_close_takes_marker :
     assert property (@(posedge clk) disable iff (!rst_n)
         isl_capture_packer.act_go && (isl_capture_packer.action == 3'd1 || isl_capture_packer.action == 3'd2)
