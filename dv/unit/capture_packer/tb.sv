@@ -376,6 +376,7 @@ module tb;
         if (staging_marker_pending() && m_used != 0 && m_used + 4 <= m_cap && marker_admits(0))
             model_marker();
         model_close(4'b0001);
+        model_marker_rules();
     endfunction
 
     // A full buffer whose close was blocked closes as soon as the DMA lets it,
@@ -1416,6 +1417,47 @@ module tb;
         flush_and_check("marker opens a buffer");
     endtask
 
+    // The timer of a buffer expires while the close table is full, and drops
+    // go on after it. They all join one marker, which goes in ahead of the
+    // close once the close can be made.
+    task automatic phase_timer_close_blocked();
+        int unsigned markers0;
+        cfg_buf_size = 9'd1;
+        m_cap = 512;
+        wait_drained();
+        while (m_done_q.size() != 0 || buf_valid) @(posedge clk);
+        cfg_close_timeout = 32'd300;
+        hold_done = 1;
+        markers0 = m_cnt_markers;
+        timer_close_at = 0;
+        for (int k = 0; k < (CLOSE_TABLE + 1) * 39; k++) send_record(k % 4, 13);
+        checks++;
+        if (m_done_q.size() != CLOSE_TABLE || m_used != 507)
+            fail($sformatf("timer close blocked: model holds %0d closed buffers and %0d words",
+                           m_done_q.size(), m_used));
+        wait_lane_empty();
+        repeat (60) begin
+            send_record($urandom_range(0, 3), 13);
+            wait_cycles(20);
+        end
+        wait_lane_empty();
+        wait_cycles(400);
+        checks++;
+        if (timer_close_at != 0) fail("timer close blocked: a timer close was made while blocked");
+        checks++;
+        if (mk_count != 60) fail($sformatf("timer close blocked: model marker counts %0d", mk_count));
+        model_timer_close();
+        hold_done = 0;
+        while (timer_close_at == 0) @(posedge clk);
+        wait_drained();
+        checks++;
+        if (counters[96+:32] != markers0 + 1)
+            fail($sformatf("timer close blocked: %0d markers placed, 1 expected",
+                           counters[96+:32] - markers0));
+        cfg_close_timeout = 32'd0;
+        flush_and_check("timer close blocked");
+    endtask
+
     bit feeding = 0;
 
     // Waits for the lane to empty and fails when it stops for longer than a
@@ -1635,6 +1677,7 @@ module tb;
         phase_staging_full();
         phase_full_then_stop();
         phase_marker_no_record();
+        phase_timer_close_blocked();
         phase_stop_marker_full_buffer();
         phase_dma_error();
         phase_full_then_error();
