@@ -242,7 +242,7 @@ closed in the specification and the RTL.
      - A staging drop marker is written only ahead of the next record kept, so when traffic stops after a drop the host never learns of it
      - serious
      - The pending marker is placed as soon as staging admits it while no buffer is open, and at the latest ahead of the timer close in the line kept for it. A marker that does not fit the open buffer closes it. The specification states the bound of CLOSE_TIMEOUT + 1,500 core cycles
-     - ``unit/capture_packer`` (marker before a timer close with staging full, marker that opens a buffer, both without a later record and checked against the bound)
+     - ``unit/capture_packer`` (marker before a timer close with staging full, marker that opens a buffer, both without a later record and checked against the bound, and a timer close held back by a full close table), ``top/closetable`` (the checker's assertion that a marker goes in ahead of a due close only when the close can be made)
    * - X-2
      - A builder drop marker dropped in staging counts as one record, which hides the records and octets it counts
      - serious

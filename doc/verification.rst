@@ -297,8 +297,9 @@ record_builder    records, drops, filter with comparators, analysis fields,
 event_merger      record lane order, ties, steps, late items, D_rec
 capture_packer    packing, buffer ends, timer, staging drops, steps, TRIGGER and
                   STOPPED records, triggered stop, notice queue, staging markers
-                  with no record after them within the stated bound, dropped
-                  builder drop markers counted by their content
+                  with no record after them within the stated bound, a timer
+                  close held back by a full close table, dropped builder drop
+                  markers counted by their content
 dma               descriptors, bursts, completions, errors, throughput
 regs              every register, apply, unit windows, first cycle after reset
 hdr_parser        every header form from scapy cases, comparators at every
