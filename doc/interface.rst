@@ -132,8 +132,13 @@ Reset              Effect
                    flag until it locks again. The other ports are not affected.
 =================  ======================================================================
 
-No interface accepts a transfer while the logic behind it is in reset. An
-access or an mPacket presented in the first cycle after a reset ends is served.
+No interface accepts a transfer while the logic behind it is in reset. A
+register access presented in the first cycle after a core reset ends is served,
+and an mPacket whose ``/S/`` word is at the pins in the first cycle after a
+reset of its receive domain ends is received (5.9). After a core reset alone
+the receivers take mPackets only from the next ``/S/`` after their receive
+FIFOs reopen (3.3), so an mPacket at the pins in the first cycles after a core
+reset ends is not received and takes no sequence number.
 
 3.3 Receive FIFO
 ----------------
@@ -4186,8 +4191,11 @@ lane item, TRIGGER records included, is dropped into the pending marker with
 SOURCE 3. The stop holds until software clears the capture enable. When the
 enable is set again, the marker is written first. Time-step markers do not
 count, and a second stop trigger while the count runs or capture is stopped
-starts nothing. In the other modes TRIGGER records are placed and capture goes
-on. The host ring keeps the history before the trigger when the DMA runs with
+starts nothing. Clearing the capture enable while the count runs abandons the
+count. Capture then stops as in section 8.6, a STOPPED record not yet placed is
+dropped into the pending marker like any other lane item, and after the enable
+is set again a new stop trigger starts a new count. In the other modes TRIGGER
+records are placed and capture goes on. The host ring keeps the history before the trigger when the DMA runs with
 OVERWRITE set.
 
 The following table gives the STOPPED record (TYPE 5, 32 octets). Its time is
