@@ -229,6 +229,23 @@ module isl_capture_packer_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         isl_capture_packer.probe_count_reg <= 3'd6
         && !(isl_capture_packer.probe_done && isl_capture_packer.probe_count_reg == 3'd0));
+    // Every read of a dropped record of marker length ends within the
+    // specification's 1,500 cycles, counted from the previous one's end.
+    reg [10:0] probe_wait_reg;
+    always @(posedge clk) begin
+        if (!rst_n || !isl_capture_packer.probe_busy || isl_capture_packer.probe_done)
+            probe_wait_reg <= 11'd0;
+        else if (probe_wait_reg != 11'h7FF) probe_wait_reg <= probe_wait_reg + 11'd1;
+    end
+    a_probe_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) probe_wait_reg < 11'd1500);
+
+    int probe_wait_max = 0;
+    always @(posedge clk) if (probe_wait_reg > probe_wait_max) probe_wait_max = probe_wait_reg;
+    final
+        if (probe_wait_max != 0)
+            $display("MEASURE packer: longest wait for a dropped record's read %0d cycles",
+                     probe_wait_max);
     a_probe_in_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         u_copier.probe_step |-> u_copier.op_kind == 2'd2);
