@@ -146,6 +146,14 @@ measured each.
   32-octet record has no free field. The end event carries it.
 - The TRIGGER record converts its fire time with the epoch in force at its
   place in the ring, so a step between event and firing offsets it.
+- A record builder's drop marker that was placed in staging and is then lost
+  to an AXI error response counts as one record of 32 octets in the DMA error
+  marker, so the frames it counted appear in no count. A builder marker that
+  the packer drops counts as the frames it counted.
+- After a start that the receiver takes without data (a `/S/` that the
+  same-word rule refuses, after a receive clock cut for example), a `/S/` in
+  the next two words is not searched, so an mPacket of fewer than about 16
+  octets there can hide the one after it.
 - Eight mutant rows are waived as equivalent (`dv/mutants/waivers.txt`), six
   more than the limit of two. Each has its reason, and five have a formal
   equivalence run behind it.
