@@ -6,8 +6,10 @@
 `include "isl_event_merger.vh"
 
 module isl_event_merger #(
-    parameter [47:0] D_REC_NS = `ISL_EM_D_REC_NS,
-    parameter [47:0] LAG_NS   = `ISL_EM_LAG_NS
+    parameter [47:0] D_REC_NS   = `ISL_EM_D_REC_NS,
+    parameter [47:0] LAG_NS     = `ISL_EM_LAG_NS,
+    parameter        DESC_DEPTH = `ISL_EM_DESC_DEPTH,
+    parameter        DESC_AW    = `ISL_EM_DESC_AW
 ) (
     input wire                                 clk,
     input wire                                 rst_n,
@@ -170,8 +172,8 @@ module isl_event_merger #(
       assign desc_in = {s_desc_time[p*TW+:TW], s_desc_addr[p*AW+:AW], s_desc_len[p*LW+:LW]};
 
       isl_desc_fifo #(
-          .DEPTH (`ISL_EM_DESC_DEPTH),
-          .ADDR_W(`ISL_EM_DESC_AW),
+          .DEPTH (DESC_DEPTH),
+          .ADDR_W(DESC_AW),
           .WIDTH (DESC_W)
       ) u_desc_fifo (
           .clk    (clk),

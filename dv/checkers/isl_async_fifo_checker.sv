@@ -9,6 +9,7 @@ module isl_async_fifo_checker #(
     input wire             wr_clk,
     input wire             wr_rst_n,
     input wire             s_valid,
+    input wire [WIDTH-1:0] s_data,
     input wire             wr_open,
     input wire             wr_overflow,
     input wire             wr_accept,
@@ -173,6 +174,71 @@ module isl_async_fifo_checker #(
         rd_jump |=> !wr_open ##1 !wr_open)
   else $error("write side open while the read pointer jumps to zero");
 
+  // -------------------------------------------------------------------------
+  // Word order across resets, as the formal harness states it
+  // -------------------------------------------------------------------------
+  // Every word taken by the write side is kept with the write epoch, which
+  // advances each time the write side closes. A word read must be the oldest
+  // word not yet read of the reader's epoch, or the first word of a later
+  // epoch, which then becomes the reader's. Words of older epochs are dropped
+  // with their reset, so none is read twice, out of order or after a reset.
+  typedef struct packed {
+    int unsigned      epoch;
+    logic [WIDTH-1:0] data;
+  } word_t;
+
+  word_t       written[$];
+  int unsigned wr_epoch = 0;
+  int unsigned rd_epoch = 0;
+  bit          wr_open_q = 1'b0;
+  bit          order_ok;
+  int          order_at;
+  bit          rd_cleared = 1'b0;
+  bit          rd_any = 1'b0;
+  event        queue_changed;
+
+  always @(posedge wr_clk) begin
+    if (wr_accept) begin
+      written.push_back('{wr_epoch, s_data});
+      ->queue_changed;
+    end
+    wr_open_q <= wr_open;
+    if (wr_open_q && !wr_open) wr_epoch <= wr_epoch + 1;
+  end
+
+  // After the read side clears, its old epoch may go on only if none of it
+  // had been read.
+  always @(m_data or rd_epoch or queue_changed or rd_cleared or rd_any) begin
+    order_ok = 1'b0;
+    order_at = -1;
+    for (int i = 0; i < written.size(); i++) begin
+      if (written[i].epoch == rd_epoch && rd_cleared && rd_any) continue;
+      if (written[i].epoch >= rd_epoch && (i == 0 || written[i-1].epoch != written[i].epoch ||
+                                           written[i-1].epoch < rd_epoch)) begin
+        if (written[i].data == m_data) begin
+          order_ok = 1'b1;
+          order_at = i;
+          break;
+        end
+      end
+    end
+  end
+
+  always @(posedge rd_clk) begin
+    if (!rd_clear_n) rd_cleared <= 1'b1;
+    if (rd_take && order_ok) begin
+      rd_cleared <= 1'b0;
+      rd_any     <= 1'b1;
+      rd_epoch   <= written[order_at].epoch;
+      for (int i = 0; i <= order_at; i++) void'(written.pop_front());
+      ->queue_changed;
+    end
+  end
+
+  a_word_in_order :
+  assert property (@(posedge rd_clk) disable iff (!rd_armed || !wr_armed) rd_take |-> order_ok)
+  else $error("word read out of order, twice, or never written in this epoch");
+
 endmodule
 
 bind isl_async_fifo isl_async_fifo_checker #(
@@ -182,6 +248,7 @@ bind isl_async_fifo isl_async_fifo_checker #(
     .wr_clk       (wr_clk),
     .wr_rst_n     (wr_rst_n),
     .s_valid      (s_valid),
+    .s_data       (s_data),
     .wr_open      (wr_open),
     .wr_overflow  (wr_overflow),
     .wr_accept    (wr_accept),

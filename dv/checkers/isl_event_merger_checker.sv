@@ -157,6 +157,88 @@ module isl_event_merger_checker #(
     )} + LAG) : '0));
   end
 
+  // -------------------------------------------------------------------------
+  // Key order and exactly once, as the formal harness states them
+  // -------------------------------------------------------------------------
+  // The last key is that of the last item taken that was not late. Each
+  // port's accepted descriptors leave in their own order, each exactly once.
+  typedef struct packed {
+    logic [TW-1:0] time_value;
+    logic [AW-1:0] addr;
+    logic [LW-1:0] len;
+  } desc_t;
+
+  desc_t        accepted     [P][$];
+  logic [ 2:0]  item_rank;
+  logic [TW-1:0] last_key_time;
+  logic [ 2:0]  last_key_rank;
+  logic         head_match;
+  logic         head_present;
+  int           steps_in;
+  int           steps_out;
+  logic         step_seen;
+
+  assign item_rank = (m_item_kind == `ISL_ITEM_STEP) ? 3'd0 : {1'b0, m_item_port} + 3'd1;
+
+  always_comb begin
+    head_present = 1'b0;
+    head_match   = 1'b0;
+    if (m_item_kind == `ISL_ITEM_RECORD && accepted[m_item_port].size() != 0) begin
+      head_present = 1'b1;
+      head_match = accepted[m_item_port][0].addr == m_item_addr &&
+          accepted[m_item_port][0].len == m_item_len &&
+          (m_item_late || accepted[m_item_port][0].time_value == m_item_time);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < P; q++) accepted[q].delete();
+      last_key_time <= '0;
+      last_key_rank <= '0;
+      steps_in      <= 0;
+      steps_out     <= 0;
+      step_seen     <= 1'b0;
+    end else begin
+      for (int q = 0; q < P; q++) begin
+        if (s_desc_valid[q] && s_desc_ready[q]) begin
+          accepted[q].push_back('{s_desc_time[q*TW+:TW], s_desc_addr[q*AW+:AW], s_desc_len[q*LW+:LW]});
+        end
+      end
+      if (item_take && m_item_kind == `ISL_ITEM_RECORD && head_present) begin
+        void'(accepted[m_item_port].pop_front());
+      end
+      if (item_take && !m_item_late) begin
+        last_key_time <= m_item_time;
+        last_key_rank <= item_rank;
+      end
+      step_seen <= step_pending;
+      if (step_pending && !step_seen) steps_in <= steps_in + 1;
+      if (item_take && m_item_kind == `ISL_ITEM_STEP) steps_out <= steps_out + 1;
+    end
+  end
+
+  a_key_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) item_take && !m_item_late |->
+        m_item_time > last_key_time ||
+        (m_item_time == last_key_time && item_rank >= last_key_rank));
+
+  a_late_at_last_key :
+  assert property (@(posedge clk) disable iff (!rst_n) item_take && m_item_late |->
+        m_item_time == last_key_time);
+
+  a_record_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        item_take && m_item_kind == `ISL_ITEM_RECORD |-> head_present && head_match);
+
+  a_kind_known :
+  assert property (@(posedge clk) disable iff (!rst_n) item_take |->
+        m_item_kind == `ISL_ITEM_RECORD || m_item_kind == `ISL_ITEM_STEP);
+
+  a_steps_not_extra :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        item_take && m_item_kind == `ISL_ITEM_STEP |-> steps_out < steps_in);
+
   a_late_count_step :
   assert property (@(posedge clk) rst_n && $past(
       rst_n
