@@ -17,10 +17,11 @@ include tools/tools.mk
 -include dv/integ/integ.mk
 -include dv/top_trig/trig.mk
 -include dv/top_anl/anl.mk
+include dv/formal/formal.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-units elab synth pnr mutants mutants-all clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-units elab synth pnr mutants mutants-all mutants-equiv clean
 
 all: lint test elab
 
@@ -28,7 +29,7 @@ TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(INTEG_TESTS) $(TOP_TESTS)
 
 # The checks that every landing runs
 ci:
-	@dv/scripts/run_checks.sh $(JOBS) lint elab $(TEST_TARGETS) mutants
+	@dv/scripts/run_checks.sh $(JOBS) lint elab $(TEST_TARGETS) mutants mutants-equiv formal
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -85,6 +86,10 @@ mutants:
 
 mutants-all:
 	python3 dv/mutants/mutants.py run --all --jobs $(MUTANT_JOBS)
+
+# Rows proved equal to the original by the equivalence checker (equiv.csv)
+mutants-equiv:
+	python3 dv/mutants/mutants.py equiv --jobs 1
 
 # -----------------------------------------------------------------------------
 # Elaboration check, synthesis and layout

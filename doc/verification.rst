@@ -322,6 +322,71 @@ stats             snapshot at a PTP time with five events a cycle, steps,
 lat_corr          pairing, timeouts, scrubber, refusals, histograms, snapshot
 ================  ==============================================================
 
+2.4 Formal proofs
+-----------------
+
+SymbiYosys proves, at small sizes, the properties that simulation reaches least
+easily. Each harness in ``dv/formal/<unit>/`` drives the unit at its ports from
+free inputs, keeps its own record of what went in, and states every property as
+an immediate assertion, which the proof tools take. The same properties are
+written as concurrent assertions in the unit's bound checker, so every unit and
+top-level test checks them in simulation as well. ``make formal`` runs every
+``.sby`` file (``make formal-<unit>-<proof>`` runs one), and a proof passes
+only when the tool reports PASS, so a counterexample, an undecided result or a
+tool that cannot run fails the target.
+
+The following table lists the proofs.
+
+=========================  ===============================================  ==========================
+Proof                      Property                                         Sizes and method
+=========================  ===============================================  ==========================
+``async_fifo-fifo_order``  every word read is the next word of its write    depth 4, words of 8 bits
+                           epoch, so none is lost, read twice or read out   (3-bit epoch, 5-bit index),
+                           of order, and a new epoch starts at its first    bounded to 50 steps
+                           word, under each side's reset alone; a word
+                           taken is presented within three read edges
+                           once both sides are out of reset
+``event_merger-``          items leave in non-decreasing time, non-late     queue depth 4 per port,
+``merger_order``           items in non-decreasing key, late items at the   8-bit keys, bounded to
+                           last key; the n-th descriptor of any port        12 cycles
+                           leaves as the n-th record item of that port with
+                           its address, length and time; no port has more
+                           items out than descriptors in; no more STEP
+                           items than steps
+``event_merger-``          the depth of ``merger_order`` reaches a STEP     cover, 12 cycles
+``merger_reach``           item, a late record and the third record of
+                           one port
+=========================  ===============================================  ==========================
+
+The FIFO harness runs both clocks free, with two limits that the block's
+clocks meet. The numbers of rising edges of the two clocks never differ by more
+than one, which reaches every order of their edges. At the specification's
+100 ppm a drift of a whole cycle takes at least 5,000 cycles, far longer than
+any trace here. A reset
+request starts only when both resets have been released for eight edges of
+each clock, so that it meets a FIFO in traffic. Each reset passes a reset
+synchronizer first, as every reset of the block does.
+
+The write clock toggles at every step of the FIFO proof, so its 50 steps hold
+25 write clock edges. A run of the same harness with the reach conditions
+as assertions found the first word after a write-side reset alone read back at
+step 47, and after a read-side reset alone at step 49, each following the
+first reset and a period of traffic. Both proofs are bounded. k-induction fails
+on both harnesses, whose state is not inductive without invariants on the
+units' internals, and PDR did not finish the FIFO proof within ten minutes.
+
+The record lane harness places its eight free key bits four on each side of the
+split between the halves that the lane compares in separate stages, at a grain
+of 16 ns, so ``D_rec`` and the lag are exact multiples. Descriptors, watermarks,
+steps, LATCOMP and the packer's ready are otherwise free, so order and
+exactly-once release are proved without relying on the ports' bounds, which the
+late rule covers. ``event_merger-merger_reach`` first reaches a STEP item at
+cycle 7, a late record at cycle 9 and the third record of one port at cycle 11.
+The wait bound of the record lane is not proved.
+
+No proof is written yet for the event lane, FRER, the trigger sequencers or the
+capture packer.
+
 3 Results
 =========
 
@@ -442,8 +507,9 @@ Check                                  State
 =====================================  ==========================================================
 Line and branch coverage               the top-level testbench builds under Verilator, no
                                        coverage database is collected yet
-Formal proofs                          none, beyond one equivalence run of a waived mutant and
-                                       one of the trigger stage chain after its restructuring
+Formal proofs                          the receive FIFO and the record lane only, both bounded
+                                       (2.4); none for the event lane, FRER, the trigger
+                                       sequencers or the capture packer
 Layout, gate-level simulation,         not set up
 equivalence of the synthesized design
 Comparators, gate lists and PT_GATE    checked at unit level and in ``tb_trig``, but no
