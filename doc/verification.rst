@@ -387,6 +387,27 @@ The wait bound of the record lane is not proved.
 No proof is written yet for the event lane, FRER, the trigger sequencers or the
 capture packer.
 
+2.5 Mutants
+-----------
+
+``dv/mutants/table.csv`` holds 64 one-line faults drawn by script across the
+units, each with the test that must fail on it (``make mutants``). A row that
+no test kills is either proved equivalent or waived, and ``waivers.txt`` gives
+the reason for each. A proved row has an equivalence run with every input
+free, committed in ``equiv.csv`` and run by ``make mutants-equiv``, which fails
+unless the checker proves the mutated module equal to the original. Such a
+row is not a waiver.
+
+The following table gives the state of the rows.
+
+==============================  =====  ==========================================
+State                           Rows   Rows by number
+==============================  =====  ==========================================
+killed by their test            56
+proved equivalent               3      35, 47, 55
+waived                          5      16, 18, 34, 61, 64
+==============================  =====  ==========================================
+
 3 Results
 =========
 

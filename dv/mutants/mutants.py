@@ -12,6 +12,8 @@ draw: picks lines with shuf (half in control logic, half in data logic) from
 run:  applies each selected row to a copy of the tree and runs the row's
       test there. A row is killed when the test fails; a row whose copy does
       not build is reported as a build error, which is no kill.
+equiv: applies each row of equiv.csv to a copy of its module and proves the
+      copy equal to the original with eqy, with no constraint on the inputs.
 """
 
 import argparse
@@ -152,6 +154,8 @@ def shuf(items, count, seed):
 def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line faults applied to copies of the RTL only.\n")
+        handle.write("# ci: yes runs in make mutants, equiv is proved equivalent by make mutants-equiv,\n")
+        handle.write("# waived is listed with its reason in waivers.txt.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
@@ -213,12 +217,8 @@ def copy_tree(destination):
     shutil.copy(os.path.join(ROOT, "Makefile"), destination)
 
 
-def run_row(row, work_root):
-    folder = os.path.join(work_root, "m%s" % row["id"])
-    if os.path.isdir(folder):
-        shutil.rmtree(folder)
-    os.makedirs(folder)
-    copy_tree(folder)
+def apply_row(row, folder):
+    """Apply the row's fault to the copy of its file under folder."""
     target = os.path.join(folder, row["file"])
     with open(target) as handle:
         lines = handle.read().split("\n")
@@ -230,12 +230,23 @@ def run_row(row, work_root):
         # number where the text occurs more than once.
         matches = [number for number, text in enumerate(lines) if " ".join(text.split()) == wanted]
         if not matches:
-            return row, "line-gone", ""
+            return False
         index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+    return True
+
+
+def run_row(row, work_root):
+    folder = os.path.join(work_root, "m%s" % row["id"])
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    copy_tree(folder)
+    if not apply_row(row, folder):
+        return row, "line-gone", ""
     build = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Irtl/include", "-f", "rtl/isl_tsn_analyzer.f",
          "-f", "dv/models/models.f", "--top-module", "isl_tsn_analyzer"],
@@ -254,6 +265,102 @@ def run_row(row, work_root):
     with open(os.path.join(folder, "run.log"), "w") as handle:
         handle.write(log)
     return row, ("survived" if result.returncode == 0 else "killed"), log
+
+
+EQUIV_TABLE = os.path.join(ROOT, "dv", "mutants", "equiv.csv")
+
+EQUIV_CONFIG = """[gold]
+{models}read_verilog -sv -I{include} {gold}
+prep -top {top}
+flatten
+
+[gate]
+{models}read_verilog -sv -I{include} {gate}
+prep -top {top}
+flatten
+
+{match}[strategy sby]
+use sby
+depth {depth}
+engine abc pdr
+"""
+
+
+def read_equiv():
+    with open(EQUIV_TABLE, newline="") as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines))
+
+
+def equiv_row(row, spec, work_root):
+    """Prove the mutated module equal to the original with no constraint."""
+    folder = os.path.join(work_root, "m%s" % row["id"])
+    if os.path.isdir(folder):
+        shutil.rmtree(folder)
+    # Macro models are read as black boxes, so both sides meet them at their pins.
+    models = [path for path in spec["files"].split() if path.startswith("dv/models/")]
+    files = [path for path in spec["files"].split() if path not in models]
+    for side in ("gold", "gate"):
+        for path in files:
+            os.makedirs(os.path.dirname(os.path.join(folder, side, path)), exist_ok=True)
+            shutil.copy(os.path.join(ROOT, path), os.path.join(folder, side, path))
+    if row["file"] not in files or not apply_row(row, os.path.join(folder, "gate")):
+        return row, "line-gone"
+    config = os.path.join(folder, "m%s.eqy" % row["id"])
+    # Nets left unmatched are proved inside the logic around them, which
+    # carries the relation between them that the fault depends on. With
+    # "registers", only registers are matched, which keeps a large module to
+    # a few partitions.
+    match = ""
+    if spec["unmatched"] == "registers":
+        match = "[match *]\nnodefault\ngold-match *_reg\n\n"
+    elif spec["unmatched"] != "-":
+        match = "[match *]\n" + "".join("gold-nomatch %s\n" % name for name in spec["unmatched"].split()) + "\n"
+    with open(config, "w") as handle:
+        handle.write(
+            EQUIV_CONFIG.format(
+                include=os.path.join(ROOT, "rtl", "include"),
+                gold=" ".join(os.path.join(folder, "gold", path) for path in files),
+                gate=" ".join(os.path.join(folder, "gate", path) for path in files),
+                models="".join("read_verilog -lib %s\n" % os.path.join(ROOT, path) for path in models),
+                top=spec["top"],
+                depth=spec["depth"],
+                match=match,
+            )
+        )
+    result = subprocess.run(
+        ["eqy", "-f", "-j", "2", "-d", os.path.join(folder, "work"), config],
+        cwd=folder,
+        capture_output=True,
+        text=True,
+    )
+    log = result.stdout + result.stderr
+    with open(os.path.join(folder, "eqy.log"), "w") as handle:
+        handle.write(log)
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in log
+    return row, ("proved" if proved else "not-proved")
+
+
+def command_equiv(args):
+    rows = {row["id"]: row for row in read_rows()}
+    specs = read_equiv()
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        specs = [spec for spec in specs if spec["id"] in wanted]
+    missing = [spec["id"] for spec in specs if spec["id"] not in rows]
+    if missing:
+        print("equivalence rows not in the table: %s" % ",".join(missing))
+        return 1
+    work_root = os.path.join(ROOT, "build", "mutants", "equiv")
+    os.makedirs(work_root, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda spec: equiv_row(rows[spec["id"]], spec, work_root), specs))
+    proved = 0
+    for row, verdict in results:
+        print("mutant %3s %-12s %s:%s %s" % (row["id"], verdict, row["file"], row["line"], row["operator"]))
+        proved += verdict == "proved"
+    print("equivalence: %d proved, %d not proved" % (proved, len(results) - proved))
+    return 0 if proved == len(results) and results else 1
 
 
 def command_run(args):
@@ -291,7 +398,12 @@ def main():
     run.add_argument("--all", action="store_true")
     run.add_argument("--ids", default="")
     run.add_argument("--jobs", type=int, default=4)
+    equiv = sub.add_parser("equiv")
+    equiv.add_argument("--ids", default="")
+    equiv.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
+    if args.command == "equiv":
+        return command_equiv(args)
     if args.command == "draw":
         command_draw(args)
         return 0

@@ -103,7 +103,9 @@ The test command is `make ci`. It runs `make lint` (Verilator and slang),
 or multiply driven net), `make test` (unit, integration and the three
 top-level testbenches, one top-level run also under Verilator) and
 `make mutants` (deliberate one-line faults in copies of the RTL, table in
-`dv/mutants/table.csv`). `.ci/run` installs the packages the tests use
+`dv/mutants/table.csv`), `make mutants-equiv` (equivalence runs of the rows
+listed in `dv/mutants/equiv.csv`) and `make formal` (SymbiYosys proofs at small
+sizes, `dv/formal/`). `.ci/run` installs the packages the tests use
 (zlib, tshark, scapy) and calls it. A test listed in `dv/known_issues.txt` runs
 but does not fail the check. `make synth` runs outside CI. Layout
 (`make pnr`) is not set up yet.
@@ -128,7 +130,9 @@ measured each.
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
-| Mutants, 64 one-line faults drawn by script across the units | 56 killed, 8 waived as equivalent (`dv/mutants/waivers.txt`) | `make mutants` |
+| Mutants, 64 one-line faults drawn by script across the units | 56 killed, 3 proved equivalent, 5 waived (`dv/mutants/waivers.txt`) | `make mutants`, `make mutants-equiv` |
+| Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
+| Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
 
 ## Known issues
 
@@ -154,9 +158,10 @@ measured each.
   same-word rule refuses, after a receive clock cut for example), a `/S/` in
   the next two words is not searched, so an mPacket of fewer than about 16
   octets there can hide the one after it.
-- Eight mutant rows are waived as equivalent (`dv/mutants/waivers.txt`), six
-  more than the limit of two. Each has its reason, and five have a formal
-  equivalence run behind it.
+- Five mutant rows are waived (`dv/mutants/waivers.txt`), three more than the
+  limit of two. Rows 35, 47 and 55 are proved equivalent by `make mutants-equiv`
+  and are not waivers. Row 64 fails an equivalence run with free inputs, rows 34
+  and 61 change reset values, and rows 16 and 18 have no equivalence run.
 - The FRER event queue and write-back buffer and the DMA's per-buffer storage
   are flop arrays, not RAM wrappers, because they are read at several places
   in one cycle.
@@ -166,5 +171,7 @@ measured each.
   (parser, trigger sequencers, gate mirror, packer counters, correlator) were
   pipelined in two rounds. The worst path left runs from the FRER event queue
   into the trigger sequencers' watermark compare, between two units.
-- Layout, gate-level simulation, equivalence of the synthesized design,
-  coverage and formal proofs are not run.
+- Layout, gate-level simulation, equivalence of the synthesized design and
+  coverage are not run. Formal proofs cover the receive FIFO and the record
+  lane, both bounded. The event lane, FRER, the trigger sequencers and the
+  capture packer have none yet.
