@@ -365,7 +365,11 @@ than one, which reaches every order of their edges. At the specification's
 any trace here. A reset
 request starts only when both resets have been released for eight edges of
 each clock, so that it meets a FIFO in traffic. Each reset passes a reset
-synchronizer first, as every reset of the block does.
+synchronizer first, as every reset of the block does. With the rate limit
+loosened so that one clock may run at twice the other's rate, the proof finds
+a read side that reopens before the write side has cleared its pointer and
+then reads stale words. The reset handshake therefore relies on the two clocks
+running at the same nominal rate, as the block's clocks do.
 
 The write clock toggles at every step of the FIFO proof, so its 50 steps hold
 25 write clock edges. A run of the same harness with the reach conditions
