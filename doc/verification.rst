@@ -358,35 +358,37 @@ Proof                      Property                                         Size
                            one port
 =========================  ===============================================  ==========================
 
-The FIFO harness runs both clocks free, with two limits that the block's
-clocks meet. The numbers of rising edges of the two clocks never differ by more
-than one, which reaches every order of their edges. At the specification's
-100 ppm a drift of a whole cycle takes at least 5,000 cycles, far longer than
-any trace here. A reset
-request starts only when both resets have been released for eight edges of
-each clock, so that it meets a FIFO in traffic. Each reset passes a reset
-synchronizer first, as every reset of the block does. With the rate limit
-loosened so that one clock may run at twice the other's rate, the proof finds
-a read side that reopens before the write side has cleared its pointer and
-then reads stale words. The reset handshake therefore relies on the two clocks
-running at the same nominal rate, as the block's clocks do.
+The FIFO harness runs the write clock at one toggle per step and the read
+clock free, with one limit that the block's clocks meet: the numbers of rising
+edges of the two clocks never differ by more than one. Every order of their
+edges is reached, and at the specification's 100 ppm a drift of a whole cycle
+takes at least 5,000 cycles, far longer than any trace here. Either reset may
+be requested at any time, and each passes a reset synchronizer first, as every
+reset of the block does. With the rate limit loosened so that one clock may
+run at twice the other's rate, the proof finds a read side that reopens before
+the write side has cleared its pointer and then reads stale words. The reset
+handshake therefore relies on the two clocks running at the same nominal rate,
+as the block's clocks do.
 
-The write clock toggles at every step of the FIFO proof, so its 50 steps hold
-25 write clock edges. A run of the same harness with the reach conditions
-as assertions found the first word after a write-side reset alone read back at
-step 47, and after a read-side reset alone at step 49, each following the
-first reset and a period of traffic. Both proofs are bounded. k-induction fails
-on both harnesses, whose state is not inductive without invariants on the
-units' internals, and PDR did not finish the FIFO proof within ten minutes.
+The 50 steps of the FIFO proof hold 25 write clock edges. A run of the same
+harness with the reach conditions as assertions, and with reset requests held
+eight edges apart, found the first word after a write-side reset alone in
+traffic read back at step 47, and after a read-side reset alone at step 49.
+The proof allows every trace of that run. Both proofs are bounded. k-induction
+fails on the record lane harness, whose state is not inductive without
+invariants on the unit's internals, and PDR did not finish on an earlier form
+of the FIFO harness within ten minutes.
 
 The record lane harness places its eight free key bits four on each side of the
 split between the halves that the lane compares in separate stages, at a grain
 of 16 ns, so ``D_rec`` and the lag are exact multiples. Descriptors, watermarks,
 steps, LATCOMP and the packer's ready are otherwise free, so order and
 exactly-once release are proved without relying on the ports' bounds, which the
-late rule covers. ``event_merger-merger_reach`` first reaches a STEP item at
-cycle 7, a late record at cycle 9 and the third record of one port at cycle 11.
-The wait bound of the record lane is not proved.
+late rule covers. The core reset is asserted in the first cycle only, so a
+reset in mid-traffic is left to the unit test. ``event_merger-merger_reach``
+first reaches a STEP item at cycle 7, a late record at cycle 9 and the third
+record of one port at cycle 11. The wait bound of the record lane is not
+proved.
 
 No proof is written yet for the event lane, FRER, the trigger sequencers or the
 capture packer.

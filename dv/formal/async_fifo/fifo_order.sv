@@ -7,8 +7,7 @@
 module fifo_order #(
     parameter ADDR_W = 2,
     parameter EPOCH_W = 3,
-    parameter INDEX_W = 5,
-    parameter RESET_GAP = 8
+    parameter INDEX_W = 5
 ) (
     input wire wr_clk,
     input wire rd_clk,
@@ -42,11 +41,10 @@ module fifo_order #(
   // -------------------------------------------------------------------------
   // Clocks of the same nominal rate
   // -------------------------------------------------------------------------
-  // The write clock toggles at every step. The read clock toggles at every
-  // step or holds for one, which moves its phase, but the rising edges of the
-  // two never differ in number by more than one. Every order of their edges is
-  // reached, and a drift of more than one cycle takes far longer than any
-  // trace here.
+  // The write clock toggles at every step. The read clock is free, but the
+  // numbers of rising edges of the two never differ by more than one, so every
+  // order of their edges is reached. A drift of a whole cycle takes far longer
+  // than any trace here.
   reg        wr_clk_q = 1'b0;
   reg        rd_clk_q = 1'b0;
   reg  [1:0] lead_reg = 2'd0;
@@ -186,22 +184,6 @@ module fifo_order #(
     else if (rd_quiet_reg != 4'd15) rd_quiet_reg <= rd_quiet_reg + 1'b1;
   end
 
-  // A reset request starts only when both sides have been out of reset for
-  // RESET_GAP edges of each clock, so it meets a FIFO in traffic.
-  reg wr_req_q = 1'b0;
-  reg rd_req_q = 1'b0;
-
-  always @($global_clock) begin
-    wr_req_q <= wr_rst_req_n;
-    rd_req_q <= rd_rst_req_n;
-  end
-
-  always @* begin
-    if (RESET_GAP != 0 && ((wr_req_q && !wr_rst_req_n) || (rd_req_q && !rd_rst_req_n))) begin
-      assume (wr_quiet_reg >= RESET_GAP && rd_quiet_reg >= RESET_GAP);
-    end
-  end
-
   always @(posedge rd_clk) begin
     if (pending && !m_valid && wr_quiet_reg > 8 && rd_quiet_reg > 8) stall_reg <= stall_reg + 1'b1;
     else stall_reg <= 3'd0;
@@ -214,10 +196,14 @@ module fifo_order #(
   // -------------------------------------------------------------------------
   // Reach: a word read after each side's reset alone
   // -------------------------------------------------------------------------
+  reg               wr_req_q = 1'b0;
+  reg               rd_req_q = 1'b0;
   reg [        1:0] alone_reg = 2'd0;
   reg [EPOCH_W-1:0] alone_epoch_reg = {EPOCH_W{1'b0}};
 
   always @($global_clock) begin
+    wr_req_q <= wr_rst_req_n;
+    rd_req_q <= rd_rst_req_n;
     if (!init_reg && wr_req_q && !wr_rst_req_n && rd_rst_req_n) begin
       alone_reg       <= 2'd1;
       alone_epoch_reg <= w_epoch_reg;
