@@ -158,8 +158,14 @@ module isl_async_fifo_checker #(
   bit rd_armed = 1'b0;
 
   // Random start state holds arbitrary pointers until each side has cleared once
-  always @(posedge wr_clk) if ($past(!wr_clear_n) && wr_clear_n) wr_armed <= 1'b1;
-  always @(posedge rd_clk) if ($past(!rd_clear_n) && rd_clear_n) rd_armed <= 1'b1;
+  // and the checker's own state may start arbitrary too, so a reset input
+  // disarms it.
+  always @(posedge wr_clk)
+    if (!wr_rst_n) wr_armed <= 1'b0;
+    else if ($past(!wr_clear_n) && wr_clear_n) wr_armed <= 1'b1;
+  always @(posedge rd_clk)
+    if (!rd_rst_n) rd_armed <= 1'b0;
+    else if ($past(!rd_clear_n) && rd_clear_n) rd_armed <= 1'b1;
 
   always @(posedge wr_clk) wr_jump <= !wr_clear_n && wr_gray_reg != '0;
   always @(posedge rd_clk) rd_jump <= !rd_clear_n && rd_gray_reg != '0;
@@ -198,7 +204,8 @@ module isl_async_fifo_checker #(
   event        queue_changed;
 
   always @(posedge wr_clk) begin
-    if (wr_accept) begin
+    if (!wr_rst_n && !rd_rst_n) wr_epoch <= 0;
+    else if (wr_accept) begin
       written.push_back('{wr_epoch, s_data});
       ->queue_changed;
     end
@@ -224,19 +231,29 @@ module isl_async_fifo_checker #(
     end
   end
 
+  // Both resets together start the record afresh
   always @(posedge rd_clk) begin
-    if (!rd_clear_n) rd_cleared <= 1'b1;
-    if (rd_take && order_ok) begin
-      rd_cleared <= 1'b0;
-      rd_any     <= 1'b1;
-      rd_epoch   <= written[order_at].epoch;
-      for (int i = 0; i <= order_at; i++) void'(written.pop_front());
+    if (!rd_rst_n && !wr_rst_n) begin
+      written.delete();
+      rd_epoch   <= 0;
+      rd_cleared <= 1'b1;
+      rd_any     <= 1'b0;
       ->queue_changed;
+    end else begin
+      if (!rd_clear_n) rd_cleared <= 1'b1;
+      if (rd_take && order_ok) begin
+        rd_cleared <= 1'b0;
+        rd_any     <= 1'b1;
+        rd_epoch   <= written[order_at].epoch;
+        for (int i = 0; i <= order_at; i++) void'(written.pop_front());
+        ->queue_changed;
+      end
     end
   end
 
   a_word_in_order :
-  assert property (@(posedge rd_clk) disable iff (!rd_armed || !wr_armed) rd_take |-> order_ok)
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !wr_rst_n || !rd_armed || !wr_armed)
+        rd_take |-> order_ok)
   else $error("word read out of order, twice, or never written in this epoch");
 
 endmodule
