@@ -757,9 +757,10 @@ Bits     Field     Description
 25:22    EPOCH     step epoch of the time in word 1, set by the packer
 26       LATE      released behind the lane's last time (section 7)
 27       UNLOCKED  port time was not locked to the time base at the START
-31:28    SOURCE    drop source, for a drop marker only, else 0
+31:28    SOURCE    drop source of a drop marker, LEFT_EXP of a FRAME
+                   record (6.3), else 0
 45:32    CAPLEN    captured data octets
-47:46    reserved  0
+47:46    LEFT_MAN  LEFT_MAN of a FRAME record (6.3), else 0
 63:48    FRAC      fraction of the record time, in 2^-16 ns
 =======  ========  ==========================================================
 
@@ -863,8 +864,40 @@ Bits     Field        Description
                       closed
 =======  ===========  =======================================================
 
-A truncated record (TRUNC set) carries 0 in bits 31:29 of word 2 and in all of
-word 3, because its mPacket has no end for the analysis units to report on.
+A truncated record (TRUNC set) carries 0 in bits 31:29 of word 2, in all of
+word 3 and in LEFT_EXP and LEFT_MAN, because its mPacket has no end for the
+analysis units to report on.
+
+6.3.1 Time left in the window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A FRAME record carries the gate mirror's time left (LEFT in 16.5.1) as a 6-bit
+code with a 4-bit exponent LEFT_EXP (word 0, bits 31:28) and a 2-bit mantissa
+LEFT_MAN (word 0, bits 47:46). LEFT is measured from the time of the first
+data octet, as received and before any replacement (6.9), to the close of the
+gate of the class that GATE_FIRST describes. It already takes a pending step
+or change into account. The value of a code is:
+
+* ``LEFT_MAN x 8`` ns when LEFT_EXP is 0;
+* ``(4 + LEFT_MAN) x 2^(LEFT_EXP + 2)`` ns otherwise.
+
+The code written is the largest one whose value does not exceed LEFT, so the
+value is rounded down. With ``v = floor(LEFT / 8)`` the code is LEFT_EXP 0 and
+LEFT_MAN ``v`` for ``v`` below 4. Otherwise, with ``n`` the position of the
+leading one of ``v``, it is LEFT_EXP ``n - 1`` and LEFT_MAN bits ``n-1:n-2`` of
+``v``, for ``n`` up to 16. The following table gives the values.
+
+==========  ===========================================  =================
+LEFT_EXP    Values                                       Step
+==========  ===========================================  =================
+0           0, 8, 16 and 24 ns                           8 ns
+e, 1 to 15  ``2^(e + 4)`` to ``7 x 2^(e + 2)`` ns        ``2^(e + 2)`` ns
+==========  ===========================================  =================
+
+The largest code (LEFT_EXP 15, LEFT_MAN 3) has the value 917,504 ns and
+saturates. It is written for every LEFT of 917,504 ns or more, for a gate that
+never closes (LEFT 0xFFFFFFFF) and while no list is running. A class that is
+closed at the first data octet has LEFT 0 and code 0.
 
 6.4 Line-event records
 ----------------------
@@ -3124,7 +3157,9 @@ The time base refuses a step whose instant leaves less than its step lead
 ------------
 
 ``pg_valid`` pulses ``ISL_GATE_LAT`` cycles after every END entry with
-``pg_data``. The class ``c`` is the early class of the mPacket.
+``pg_data``. The class ``c`` is the early class of the mPacket. The record
+builder writes FIRST, LAST, CLOSED and GUARD into word 3 of the FRAME record,
+and LEFT, coded, into word 0 (6.3.1).
 
 The following table lists the fields of ``pg_data``.
 

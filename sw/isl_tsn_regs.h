@@ -355,10 +355,18 @@
 #define ISL_REC_UNLOCKED                0x0000000008000000ull
 #define ISL_REC_SOURCE_SHIFT            28u
 #define ISL_REC_SOURCE_MASK             0x00000000F0000000ull
+#define ISL_REC_LEFT_EXP_SHIFT          28u
+#define ISL_REC_LEFT_EXP_MASK           0x00000000F0000000ull
 #define ISL_REC_CAPLEN_SHIFT            32u
 #define ISL_REC_CAPLEN_MASK             0x00003FFF00000000ull
+#define ISL_REC_LEFT_MAN_SHIFT          46u
+#define ISL_REC_LEFT_MAN_MASK           0x0000C00000000000ull
 #define ISL_REC_FRAC_SHIFT              48u
 #define ISL_REC_FRAC_MASK               0xFFFF000000000000ull
+
+/* Time left of a frame record: saturating value of the top code, ns */
+#define ISL_REC_LEFT_UNIT_NS            8u
+#define ISL_REC_LEFT_SAT_NS             917504u
 
 /* Record types */
 #define ISL_REC_FRAME                   0u
@@ -501,6 +509,18 @@ static inline unsigned isl_rec_port(uint64_t word0)
 static inline unsigned isl_rec_caplen(uint64_t word0)
 {
     return (unsigned)isl_get64(word0, ISL_REC_CAPLEN_MASK, ISL_REC_CAPLEN_SHIFT);
+}
+
+/* Time left in the window of a frame record, ns, rounded down. The top code
+ * returns ISL_REC_LEFT_SAT_NS and stands for that time or more. */
+static inline uint32_t isl_rec_left_ns(uint64_t word0)
+{
+    uint32_t exponent = (uint32_t)isl_get64(word0, ISL_REC_LEFT_EXP_MASK, ISL_REC_LEFT_EXP_SHIFT);
+    uint32_t mantissa = (uint32_t)isl_get64(word0, ISL_REC_LEFT_MAN_MASK, ISL_REC_LEFT_MAN_SHIFT);
+
+    if (exponent == 0u)
+        return mantissa * ISL_REC_LEFT_UNIT_NS;
+    return (4u + mantissa) << (exponent + 2u);
 }
 
 /* =============================================================================

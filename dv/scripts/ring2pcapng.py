@@ -29,6 +29,10 @@ LINE_NAMES = ["error-run", "local-fault", "remote-fault", "ordered-set"]
 SOURCE_NAMES = {0: "recbuf", 1: "staging", 2: "dma-error", 3: "stopped"}
 L3_NAMES = ["none", "ipv4", "ipv6", "l3-3"]
 
+# Time left code of a frame record: the top code saturates
+LEFT_UNIT_NS = 8
+LEFT_TOP = (15, 3)
+
 
 # -----------------------------------------------------------------------------
 # Ring dump
@@ -60,6 +64,8 @@ def parse(record):
         "unlocked": bits(word0, 27, 27),
         "source": bits(word0, 31, 28),
         "caplen": bits(word0, 45, 32),
+        "left_exp": bits(word0, 31, 28),
+        "left_man": bits(word0, 47, 46),
         "frac": bits(word0, 63, 48),
         "ns": ns,
         "word2": word2,
@@ -69,6 +75,13 @@ def parse(record):
         "data": record[HDR_OCTETS:],
         "record": record,
     }
+
+
+def left_ns(exponent, mantissa):
+    """Time left in the window of a frame record, ns, rounded down"""
+    if exponent == 0:
+        return mantissa * LEFT_UNIT_NS
+    return (4 + mantissa) << (exponent + 2)
 
 
 def flag_list(word, names):
@@ -108,6 +121,10 @@ def describe(fields):
                 text.append("ptp-seq=%d" % bits(word3, 47, 32))
         text += flag_list(word3, [(53, "udp"), (59, "gate-open-first"), (60, "gate-open-last"),
                                   (61, "gate-closed"), (62, "guard-band"), (63, "pt-gate")])
+        if not bits(word2, 28, 28):
+            code = (fields["left_exp"], fields["left_man"])
+            text.append("gate-left-ns=%s%d" % (">=" if code == LEFT_TOP else "",
+                                                left_ns(*code)))
     elif kind == 1:
         text += ["line=%s" % LINE_NAMES[bits(word2, 1, 0)],
                  "ordered-set=0x%06x" % bits(word2, 31, 8)]

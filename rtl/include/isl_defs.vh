@@ -160,7 +160,9 @@
 `define ISL_H0_LATE          26
 `define ISL_H0_UNLOCKED      27
 `define ISL_H0_SOURCE        31:28
+`define ISL_H0_LEFT_EXP      31:28
 `define ISL_H0_CAPLEN        45:32
+`define ISL_H0_LEFT_MAN      47:46
 `define ISL_H0_FRAC          63:48
 
 // word 2 of a frame record
@@ -197,6 +199,13 @@
 `define ISL_H3_GATE_CLOSED   61
 `define ISL_H3_GUARD         62
 `define ISL_H3_PT_GATE       63
+
+// Time left of a frame record, exponent and mantissa of a 6-bit code
+// counted in units of 8 ns, rounded down and saturating at the top code
+`define ISL_LEFT_EXP_W       4
+`define ISL_LEFT_MAN_W       2
+`define ISL_LEFT_UNIT_SHIFT  3
+`define ISL_LEFT_SAT_NS      32'd917504
 
 // Record types
 `define ISL_REC_FRAME        4'd0
