@@ -123,13 +123,17 @@ module isl_record_close #(
   // =========================================================================
   // Analysis results and filter
   // =========================================================================
-  wire [            2:0] join_word2;
-  wire [           63:0] join_word3;
-  wire [      CMP_W-1:0] join_cmp;
-  wire [      CMP_W-1:0] close_cmp;
-  wire [            2:0] close_word2;
-  wire [           63:0] close_word3;
-  wire [`ISL_FILT_W-1:0] close_classes;
+  wire [                2:0] join_word2;
+  wire [               63:0] join_word3;
+  wire [          CMP_W-1:0] join_cmp;
+  wire [          CMP_W-1:0] close_cmp;
+  wire [                2:0] close_word2;
+  wire [               63:0] close_word3;
+  wire [`ISL_LEFT_EXP_W-1:0] join_left_exp;
+  wire [`ISL_LEFT_MAN_W-1:0] join_left_man;
+  wire [`ISL_LEFT_EXP_W-1:0] close_left_exp;
+  wire [`ISL_LEFT_MAN_W-1:0] close_left_man;
+  wire [    `ISL_FILT_W-1:0] close_classes;
 
   isl_record_join u_join (
       .clk       (clk),
@@ -142,13 +146,17 @@ module isl_record_close #(
       .pt_data   (pt_data),
       .word2_bits(join_word2),
       .word3     (join_word3),
-      .cmp       (join_cmp)
+      .cmp       (join_cmp),
+      .left_exp  (join_left_exp),
+      .left_man  (join_left_man)
   );
 
   // A truncated mPacket has no END, so it carries no analysis result
   assign close_word2 = close_trunc ? 3'd0 : join_word2;
   assign close_word3 = close_trunc ? 64'd0 : join_word3;
   assign close_cmp = close_trunc ? {CMP_W{1'b0}} : join_cmp;
+  assign close_left_exp = close_trunc ? {`ISL_LEFT_EXP_W{1'b0}} : join_left_exp;
+  assign close_left_man = close_trunc ? {`ISL_LEFT_MAN_W{1'b0}} : join_left_man;
 
   assign close_classes = {
     rec_ctrl[`ISL_RXS_KIND] == `ISL_KIND_BAD_SMD,
@@ -184,9 +192,9 @@ module isl_record_close #(
     wirelen_final,
     rec_time[TW-1:FRAC_W],
     rec_time[FRAC_W-1:0],
-    2'd0,
+    close_left_man,
     caplen_final,
-    4'd0,
+    close_left_exp,
     rec_ctrl[`ISL_RXS_UNLOCKED],
     1'b0,
     4'd0,

@@ -18,15 +18,47 @@ module isl_record_join (
     input wire [`ISL_PT_W-1:0] pt_data,
 
     // Fields for the END that the builder handles in this cycle
-    output wire [          2:0] word2_bits,
-    output wire [         63:0] word3,
-    output wire [`ISL_CMPS-1:0] cmp
+    output wire [                2:0] word2_bits,
+    output wire [               63:0] word3,
+    output wire [      `ISL_CMPS-1:0] cmp,
+    output wire [`ISL_LEFT_EXP_W-1:0] left_exp,
+    output wire [`ISL_LEFT_MAN_W-1:0] left_man
 );
 
   localparam GATE_WAIT = `ISL_ANL_LAT - `ISL_GATE_LAT;
   localparam PT_WAIT = `ISL_ANL_LAT - `ISL_PT_LAT;
-  localparam GATE_W = 4;
+  localparam FLAGS_W = 4;
+  localparam CODE_W = `ISL_LEFT_EXP_W + `ISL_LEFT_MAN_W;
+  localparam GATE_W = FLAGS_W + CODE_W;
   localparam PT_OUT_W = 4;
+  localparam UNITS_W = 32 - `ISL_LEFT_UNIT_SHIFT;
+  localparam EXP_LOOP_W = `ISL_LEFT_EXP_W + 1;
+  localparam [EXP_LOOP_W-1:0] TOP_EXP = 1 << `ISL_LEFT_EXP_W;
+  localparam TOP_BIT = TOP_EXP;
+
+  // =========================================================================
+  // Time left code
+  // =========================================================================
+  wire [          31:0] left_ns;
+  wire [   UNITS_W-1:0] left_units;
+  reg  [    CODE_W-1:0] left_code;
+  reg  [EXP_LOOP_W-1:0] exponent;
+
+  assign left_ns = pg_data[`ISL_PG_LEFT];
+  assign left_units = left_ns[31:`ISL_LEFT_UNIT_SHIFT];
+
+  // Exponent from the leading one, mantissa from the two bits below it
+  always @* begin
+    left_code = {{`ISL_LEFT_EXP_W{1'b0}}, left_units[1:0]};
+    for (exponent = 1; exponent < TOP_EXP; exponent = exponent + 1'b1) begin
+      if (left_units[exponent+1'b1]) begin
+        left_code = {exponent[`ISL_LEFT_EXP_W-1:0], left_units[exponent-:2]};
+      end
+    end
+    if (left_units[UNITS_W-1:TOP_BIT+1] != {(UNITS_W - TOP_BIT - 1) {1'b0}}) begin
+      left_code = {CODE_W{1'b1}};
+    end
+  end
 
   // =========================================================================
   // Gate and tracker results, delayed to the parser result
@@ -38,6 +70,7 @@ module isl_record_join (
   assign kinds = pt_data[`ISL_PT_KINDS];
 
   assign gate_now = pg_valid ? {
+    left_code,
     pg_data[`ISL_PG_GUARD],
     pg_data[`ISL_PG_CLOSED],
     pg_data[`ISL_PG_LAST],
@@ -78,12 +111,15 @@ module isl_record_join (
   // =========================================================================
   // Header fields
   // =========================================================================
-  wire [     GATE_W-1:0] gate;
+  wire [     GATE_W-1:0] gate_line;
+  wire [    FLAGS_W-1:0] gate;
   wire [   PT_OUT_W-1:0] pt;
   wire [`ISL_CKEY_W-1:0] ckey;
   wire [`ISL_RSEQ_W-1:0] rseq;
 
-  assign gate = gate_line_reg[GATE_WAIT-1];
+  assign gate_line = gate_line_reg[GATE_WAIT-1];
+  assign gate = gate_line[FLAGS_W-1:0];
+  assign {left_exp, left_man} = gate_line[GATE_W-1:FLAGS_W];
   assign pt = pt_line_reg[PT_WAIT-1];
   assign ckey = ph_valid ? ph_data[`ISL_PH_CKEY] : {`ISL_CKEY_W{1'b0}};
 
@@ -124,7 +160,7 @@ module isl_record_join (
     pg_data[`ISL_PG_LIST_ERR],
     pg_data[`ISL_PG_IDLE],
     pg_data[`ISL_PG_RSV],
-    pg_data[`ISL_PG_LEFT],
+    left_ns[`ISL_LEFT_UNIT_SHIFT-1:0],
     pg_data[`ISL_PG_OPEN_FIRST],
     pg_data[`ISL_PG_OPEN_LAST],
     pg_data[`ISL_PG_CLOSED_IN],

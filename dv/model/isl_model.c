@@ -871,11 +871,29 @@ static void check_order(const rec_head_t *h)
     last_port = h->port;
 }
 
-/* Word 2 bits 31:29 and word 3 against the analysis model */
+/* Time left code of a frame record: the largest code whose value does not
+   exceed the time left, in ns */
+static unsigned left_code_value(int code)
+{
+    unsigned exponent = (unsigned)code >> 2;
+    unsigned mantissa = (unsigned)code & 3u;
+    return exponent == 0 ? mantissa * 8u : (4u + mantissa) << (exponent + 2u);
+}
+
+static int left_code(double left_ns)
+{
+    int code;
+    for (code = 63; code > 0; code--)
+        if ((double)left_code_value(code) <= left_ns) return code;
+    return 0;
+}
+
+/* Word 2 bits 31:29, word 3 and the time left code against the analysis model */
 static void check_analysis(const rec_head_t *h, exp_rec_t *rec, int trunc_seen)
 {
     uint64_t w2 = record_word[2];
     uint64_t w3 = record_word[3];
+    int seen_left = FIELD(record_word[0], 31, 28) << 2 | FIELD(record_word[0], 47, 46);
     uint64_t expected;
     uint64_t compare = ~0ULL;
     anl_gate_t gate;
@@ -886,6 +904,7 @@ static void check_analysis(const rec_head_t *h, exp_rec_t *rec, int trunc_seen)
     if (trunc_seen) {
         expect_eq("analysis bits of word 2 in a truncated record", FIELD(w2, 31, 29), 0, rec);
         expect_eq("word 3 of a truncated record", (long long)w3, 0, rec);
+        expect_eq("time left code of a truncated record", seen_left, 0, rec);
         return;
     }
     if (!rec->anl_known || rec->excusable) {
@@ -906,6 +925,17 @@ static void check_analysis(const rec_head_t *h, exp_rec_t *rec, int trunc_seen)
     if (gate.edge_near) compare &= ~(15ULL << 59);
     expect_eq("analysis bits of word 2 (PT_SEQ, PT_SHORT, FRAME_END)", FIELD(w2, 31, 29),
               rec->w2_flags >> 29, rec);
+    /* The first-octet time is known within the tolerance, so the code may
+       lie anywhere between the codes of the time left at either bound */
+    {
+        double left = gate.left == ANL_LEFT_NEVER ? 4294967295.0 : (double)gate.left;
+        int low = left_code(left - tolerance_ns);
+        int high = left_code(gate.left == ANL_LEFT_NEVER ? left : left + tolerance_ns);
+        checks++;
+        if (seen_left < low || seen_left > high)
+            fail("port %d record at %.3f ns: time left code %d, expected %d to %d (left %u ns)",
+                 rec->port, rec->mono_ns, seen_left, low, high, gate.left);
+    }
     checks++;
     if ((w3 & compare) != (expected & compare))
         fail("port %d record at %.3f ns: word 3 is %016llx, expected %016llx (differing bits "
@@ -946,8 +976,6 @@ static void check_frame_fields(const rec_head_t *h, exp_rec_t *rec)
     }
     expect_eq("record length", h->len, HDR_OCTETS + ((h->caplen + 7) & ~7), rec);
     check_analysis(h, rec, trunc_seen);
-    expect_eq("reserved bits of word 0", FIELD(record_word[0], 47, 46), 0, rec);
-    expect_eq("source", h->source, 0, rec);
 
     checks++;
     for (i = 0; i < caplen && HDR_OCTETS + i < record_words * 8; i++)

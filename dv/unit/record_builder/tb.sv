@@ -174,6 +174,8 @@ module tb;
   logic    [ 95:0] md_in_pt;
   int              results_sent = 0;
   int              results_used = 0;
+  int              left_codes_mid = 0;
+  int              left_codes_top = 0;
   record_t         exp_q           [$];
   bit              md_in_valid;
   logic    [107:0] md_in_entry;
@@ -302,6 +304,22 @@ module tb;
     w[62]    = sl.pg[`ISL_PG_GUARD];
     w[63]    = kinds[`ISL_PK_GATE_CLOSE] | kinds[`ISL_PK_GATE_RESUME];
     return w;
+  endfunction
+
+  // Time left code: the largest code whose value does not exceed LEFT
+  function automatic int unsigned left_value(input logic [5:0] code);
+    int unsigned exponent = code[5:2];
+    int unsigned mantissa = code[1:0];
+    if (exponent == 0) return mantissa * 8;
+    return (4 + mantissa) << (exponent + 2);
+  endfunction
+
+  function automatic logic [5:0] result_left(input slot_t sl);
+    int unsigned left = sl.pg[`ISL_PG_LEFT];
+    for (int code = 63; code > 0; code--) begin
+      if (left_value(6'(code)) <= left) return 6'(code);
+    end
+    return 6'd0;
   endfunction
 
   // Time checks of the entry accepted in the previous cycle. A time more
@@ -479,8 +497,11 @@ module tb;
       logic [7:0] classes;
       logic [2:0] word2_bits = trunc ? 3'd0 : result_word2(md_bk);
       logic [63:0] word3 = trunc ? 64'd0 : result_word3(md_bk);
+      logic [5:0] left_code = trunc ? 6'd0 : result_left(md_bk);
       logic [15:0] cmp = trunc ? 16'd0 : md_bk.ph[`ISL_PH_CMP];
       if (!trunc) results_used++;
+      if (!trunc && left_code != 6'd0 && left_code != 6'd63) left_codes_mid++;
+      if (!trunc && left_code == 6'd63) left_codes_top++;
       classes = {
         md_rec_ctrl[2:0] == `ISL_KIND_BAD_SMD,
         trunc,
@@ -511,9 +532,9 @@ module tb;
         rec = header_record(md_rec_time, md_start, words);
         rec.words[0] = {
           md_rec_time[15:0],
-          2'd0,
+          left_code[1:0],
           14'(md_caplen),
-          4'd0,
+          left_code[5:2],
           md_rec_ctrl[9],
           1'b0,
           4'd0,
@@ -701,6 +722,10 @@ module tb;
       if (md_in_valid && md_in_entry[107:106] == `ISL_RXT_DATA && md_in_entry[4]) begin
         md_in_ph = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
         md_in_pg = {$urandom(), $urandom(), $urandom()};
+        // Spread LEFT over every exponent, with the saturating and never values
+        md_in_pg[`ISL_PG_LEFT] = $urandom() >> $urandom_range(0, 31);
+        if ($urandom_range(0, 15) == 0) md_in_pg[`ISL_PG_LEFT] = 32'hFFFFFFFF;
+        if ($urandom_range(0, 15) == 0) md_in_pg[`ISL_PG_LEFT] = `ISL_LEFT_SAT_NS - $urandom_range(0, 1);
         md_in_pt = {$urandom(), $urandom(), $urandom()};
         ph_sched[tb_cycle+`ISL_ANL_LAT-1] = md_in_ph;
         pg_sched[tb_cycle+`ISL_GATE_LAT-1] = md_in_pg;
@@ -1366,6 +1391,8 @@ module tb;
         drops_at_start, drops_at_end, drops_of_lines, saturated_spans);
     $display("RESULT record_builder: analysis results of %0d ENDs driven, %0d joined to a closing record",
              results_sent, results_used);
+    $display("RESULT record_builder: time left codes, %0d between 0 and the top, %0d at the top",
+             left_codes_mid, left_codes_top);
     $display("RESULT record_builder: first-octet times replaced, ahead %0d, behind %0d",
              replaced_ahead, replaced_behind);
     $display(
@@ -1376,7 +1403,8 @@ module tb;
             line_records == 0 || trunc_records == 0 || total_drops < MIN_DROPS ||
             total_filtered == 0 || resets_done < 4 || drops_at_end == 0 || drops_of_lines == 0 ||
             saturated_spans == 0 || replaced_ahead < 20 || replaced_behind < 20 ||
-            cascade_rounds < 6 || results_used < 3000)
+            cascade_rounds < 6 || results_used < 3000 || left_codes_mid < 1000 ||
+            left_codes_top < 100)
       $fatal(1, "TEST FAILED: too few checks");
     $display("TEST PASSED");
     $finish;
