@@ -74,7 +74,11 @@ The gate mirror has no shadowed setting and adopts nothing.
 A unit may decide later in its pipeline, as long as it sees the apply state
 of the take cycle. The parser compares the START time with the keys in the
 take cycle and carries the result to its three adopting stages, which lie
-one, two and three cycles after the take. The record builder decides in the cycle after the take and carries
+one, two and three cycles after the take. The first stage adopts the TPIDs,
+the EtherTypes, the class map, the stream identification setting and the
+comparator offsets. It compares the EtherType with the PTP, IPv4 and IPv6
+settings and passes only the match flags on, so the later stages need none of
+those settings. The record builder decides in the cycle after the take and carries
 the decision, with the bank of applied values it names, beside its delay
 line to the cycle in which it handles the START (``ISL_ANL_LAT`` after the
 take). It keeps two banks of applied values, filled alternately by the
@@ -390,6 +394,9 @@ analysis fields. Consumers align the streams with delay lines of their own.
 The record builder joins the results at ``ISL_ANL_LAT`` after the END entry and
 takes each one only when its valid is high in that exact cycle. An mPacket
 closed as truncated has no END, and its record carries no analysis result.
+The time left of the gate result is coded for word 0 as it enters the
+builder's delay line, so the priority encoder sits in the cycle after
+``pg_valid`` and the delay line carries six bits instead of 32.
 
 6.2 Octet times
 ---------------

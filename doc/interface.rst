@@ -2449,8 +2449,8 @@ previous mPacket.
 
 A header is present once all of its octets have been released. Until then, and
 when the frame ends before it, the header is absent. The EtherType fields are
-read as follows, with ``TPID0``, ``TPID1``, ``RTAG_TYPE`` and ``PTP_TYPE``
-from the registers.
+read as follows, with ``TPID0``, ``TPID1``, ``RTAG_TYPE``, ``PTP_TYPE``,
+``IPV4_TYPE`` and ``IPV6_TYPE`` from the registers.
 
 #. The field at 12 is a tag when it equals ``TPID0`` or ``TPID1``. The first
    tag is present when octets 12 to 15 are released.
@@ -2469,10 +2469,10 @@ Layer 3 and above are recognized as follows. Multi-octet fields are big-endian.
 =============  ===============================================================
 Header         Recognized when
 =============  ===============================================================
-IPv4           EtherType 0x0800, version 4 and IHL of 5 or more at ``L3``.
+IPv4           EtherType ``IPV4_TYPE``, version 4 and IHL of 5 or more at ``L3``.
                ``L4 = L3 + 4 x IHL``. Present when octets up to ``L4 - 1`` are
                released.
-IPv6           EtherType 0x86DD and version 6 at ``L3``. ``L4 = L3 + 40``.
+IPv6           EtherType ``IPV6_TYPE`` and version 6 at ``L3``. ``L4 = L3 + 40``.
                Extension headers are not parsed. Present when 40 octets are
                released.
 UDP            IPv4 protocol 17 with fragment offset 0, or IPv6 next header 17.
@@ -2649,6 +2649,8 @@ Register          Offset     Reset        Fields
                                           [26:24] ``DEFAULT_CLASS``
 ``SID``           0x014      0x00000040   [1:0] method, [4] ``SRC``, [5] ``DSCP``,
                                           [6] ``PORT``
+``IP_TYPES``      0x018      0x86DD0800   [15:0] ``IPV4_TYPE``, [31:16]
+                                          ``IPV6_TYPE``
 ``CMP_CTRL[i]``   0x100+16i  0x00000000   [13:0] ``OFFSET``, [17:16] anchor,
                                           [31] enable
 ``CMP_MASK[i]``   0x104+16i  0x00000000   mask
@@ -2656,6 +2658,10 @@ Register          Offset     Reset        Fields
 ================  =========  ===========  =======================================
 
 The reset ``PCP_MAP`` sends PCP p to class p. Offset 0x10C + 16i is reserved.
+The reset values are the standard ones: the C-VLAN and S-VLAN TPIDs, the R-TAG,
+PTP, IPv4 and IPv6 EtherTypes and the PTP event and general UDP ports. When
+``IPV4_TYPE`` equals ``IPV6_TYPE``, the version at ``L3`` decides. The UDP
+protocol number 17 is fixed.
 
 14.3.2 Apply
 ~~~~~~~~~~~~

@@ -292,7 +292,8 @@ rx_port           delineation, code table, CRC and mCRC, errors, per-entry code
 async_fifo        crossing under traffic, each reset alone, pointer clears
 time_base         PTP time, set, steps with the step lead, slew, 1PPS, servo
 bus_sync, ram     configuration crossing, RAM wrappers against their macros
-record_builder    records, drops, filter with comparators, analysis fields,
+record_builder    records, drops, filter with comparators, analysis fields, the
+                  time left code over every exponent and at saturation,
                   adoption at the take cycle, time replacement
 event_merger      record lane order, ties, steps, late items, D_rec
 capture_packer    packing, buffer ends, timer, staging drops, steps, TRIGGER and
@@ -304,7 +305,8 @@ dma               descriptors, bursts, completions, errors, throughput
 regs              every register, apply, unit windows, first cycle after reset
 hdr_parser        every header form from scapy cases, comparators at every
                   anchor, signature, stream keys, fragments with express frames
-                  between, early class, adoption
+                  between, early class, adoption, moved TPIDs, R-TAG, PTP and
+                  IP EtherTypes and PTP ports
 stream_id         hashes, fill order, refusal, moves, four ports at full rate
 gate_mirror       lists against a C model of the schedule on every entry, changes,
                   steps, refusals, long windows, mixed classes, swap hold

@@ -58,13 +58,9 @@ module isl_hdr_decode (
   wire [D1W-1:0] d1s = s2_ctx ? d1[D1W+:D1W] : d1[0+:D1W];
 
   wire [6:0] l3 = {2'b00, d1s[`ISL_HP_D1_L3POS]};
-  wire l2_done = d1s[`ISL_HP_D1_L2];
-  wire [15:0] etype = d1s[`ISL_HP_D1_ETYPE];
   wire [7:0] first = octet(hb2, l3);
-  wire v4 = l2_done && etype == `ISL_HP_ETYPE_IPV4 && avail(
-      s2_rel, l3
-  ) && first[7:4] == 4'd4 && first[3:0] >= 4'd5;
-  wire v6 = l2_done && etype == `ISL_HP_ETYPE_IPV6 && avail(s2_rel, l3) && first[7:4] == 4'd6;
+  wire v4 = d1s[`ISL_HP_D1_IPV4E] && avail(s2_rel, l3) && first[7:4] == 4'd4 && first[3:0] >= 4'd5;
+  wire v6 = d1s[`ISL_HP_D1_IPV6E] && avail(s2_rel, l3) && first[7:4] == 4'd6;
   wire [6:0] l4 = v4 ? l3 + {1'b0, first[3:0], 2'b00} : l3 + 7'd40;
   wire l3_done = (v4 || v6) && avail(s2_rel, l4 - 7'd1);
   wire [7:0] flags = octet(hb2, l3 + 7'd6);
@@ -231,7 +227,7 @@ module isl_hdr_decode (
   end
 
   wire unused_decode = &{1'b0, d1s[`ISL_HP_D1_CLASS], d1s[`ISL_HP_D1_RSEQ], d1s[`ISL_HP_D1_RTAG],
-                         d1s[`ISL_HP_D1_TAGS], d1s[`ISL_HP_D1_TAG1], d2s[`ISL_HP_D2_L3KIND],
+                         d1s[`ISL_HP_D1_TAGS], d1s[`ISL_HP_D1_TAG1], d1s[`ISL_HP_D1_L2], d2s[`ISL_HP_D2_L3KIND],
                          d2s[`ISL_HP_D2_V6:`ISL_HP_D2_V4], d3s[`ISL_HP_D3_UDP], type_octet[7:4]};
 
   assign d2 = {d2_reg[1], d2_reg[0]};

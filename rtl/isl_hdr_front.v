@@ -243,6 +243,8 @@ module isl_hdr_front (
   wire [               15:0] tpid1 = cfg_g1[`ISL_HP_G1_TPID1];
   wire [               15:0] rtag_type = cfg_g1[`ISL_HP_G1_RTAG];
   wire [               15:0] ptp_type = cfg_g1[`ISL_HP_G1_PTPE];
+  wire [               15:0] ipv4_type = cfg_g1[`ISL_HP_G1_IPV4];
+  wire [               15:0] ipv6_type = cfg_g1[`ISL_HP_G1_IPV6];
   wire [`ISL_HP_CLASS_W-1:0] class_map = cfg_g1[`ISL_HP_G1_CLASS];
 
   reg  [            D1W-1:0] d1_now;
@@ -299,7 +301,8 @@ module isl_hdr_front (
     d1_now[`ISL_HP_D1_RTAG] = rtag_done;
     d1_now[`ISL_HP_D1_RSEQ] = rtag_done ? word16(hb_next, rpos + 7'd4) : 16'd0;
     d1_now[`ISL_HP_D1_L2] = l2_done;
-    d1_now[`ISL_HP_D1_ETYPE] = l2_done ? etype : 16'd0;
+    d1_now[`ISL_HP_D1_IPV4E] = l2_done && etype == ipv4_type;
+    d1_now[`ISL_HP_D1_IPV6E] = l2_done && etype == ipv6_type;
     d1_now[`ISL_HP_D1_L3POS] = l2_done ? l3pos[4:0] : 5'd0;
     d1_now[`ISL_HP_D1_PTPE] = l2_done && etype == ptp_type;
     d1_now[`ISL_HP_D1_CLASS] = tag1_done ? class_map[3*pcp+:3] : class_map[26:24];

@@ -55,13 +55,9 @@ module isl_hdr_key (
   // IP key, from the layer 3 position of earlier windows
   // ===========================================================================
   wire [6:0] l3 = {2'b00, d1_prev[`ISL_HP_D1_L3POS]};
-  wire l2_done = d1_prev[`ISL_HP_D1_L2];
-  wire [15:0] etype = d1_prev[`ISL_HP_D1_ETYPE];
   wire [7:0] first = octet(hb_next, l3);
-  wire v4 = l2_done && etype == `ISL_HP_ETYPE_IPV4 && avail(
-      rel, l3
-  ) && first[7:4] == 4'd4 && first[3:0] >= 4'd5;
-  wire v6 = l2_done && etype == `ISL_HP_ETYPE_IPV6 && avail(rel, l3) && first[7:4] == 4'd6;
+  wire v4 = d1_prev[`ISL_HP_D1_IPV4E] && avail(rel, l3) && first[7:4] == 4'd4 && first[3:0] >= 4'd5;
+  wire v6 = d1_prev[`ISL_HP_D1_IPV6E] && avail(rel, l3) && first[7:4] == 4'd6;
   wire [6:0] l4 = v4 ? l3 + {1'b0, first[3:0], 2'b00} : l3 + 7'd40;
   wire [7:0] proto = v4 ? octet(hb_next, l3 + 7'd9) : octet(hb_next, l3 + 7'd6);
   wire [7:0] flags = octet(hb_next, l3 + 7'd6);

@@ -37,6 +37,7 @@ module isl_hdr_regs #(
   reg [31:0] ports_reg;
   reg [`ISL_HP_CLASS_W-1:0] class_reg;
   reg [`ISL_HP_SID_W-1:0] sid_reg;
+  reg [31:0] ip_types_reg;
   reg [N-1:0] enable_reg;
   reg [2*N-1:0] anchor_reg;
   reg [OW*N-1:0] offset_reg;
@@ -92,6 +93,7 @@ module isl_hdr_regs #(
           read_value[`ISL_HP_SID_METHOD] = sid_reg[1:0];
           read_value[6:4] = sid_reg[6:4];
         end
+        `ISL_HP_IP_TYPES:  read_value = ip_types_reg;
         default:           read_value = 32'd0;
       endcase
     end
@@ -107,6 +109,7 @@ module isl_hdr_regs #(
       ports_reg  <= `ISL_HP_PORTS_RESET;
       class_reg  <= `ISL_HP_CLASS_RESET;
       sid_reg    <= `ISL_HP_SID_RESET;
+      ip_types_reg <= `ISL_HP_IPT_RESET;
       enable_reg <= {N{1'b0}};
       anchor_reg <= {2 * N{1'b0}};
       offset_reg <= {OW * N{1'b0}};
@@ -138,6 +141,7 @@ module isl_hdr_regs #(
           `ISL_HP_PTP_PORTS: ports_reg <= rb_wdata;
           `ISL_HP_CLASS:     class_reg <= rb_wdata[`ISL_HP_CLASS_W-1:0];
           `ISL_HP_SID:       sid_reg <= {rb_wdata[6:4], 2'b00, rb_wdata[`ISL_HP_SID_METHOD]};
+          `ISL_HP_IP_TYPES:  ip_types_reg <= rb_wdata;
           default:           ;
         endcase
       end
@@ -202,11 +206,12 @@ module isl_hdr_regs #(
   // The comparator anchors are adopted with group 1 and carried to stage 2
   // beside the offsets, so that the anchor select starts from flops.
   wire [`ISL_HP_G1_W-1:0] shadow_g1 = {
-    anchor_reg, offset_reg, sid_reg, class_reg, ptpe_reg, rtag_reg, tpid_reg
+    ip_types_reg, anchor_reg, offset_reg, sid_reg, class_reg, ptpe_reg, rtag_reg, tpid_reg
   };
   wire [`ISL_HP_G2_W-1:0] shadow_g2 = {value_reg, mask_reg, enable_reg};
 
   localparam [`ISL_HP_G1_W-1:0] G1_RESET = {
+    `ISL_HP_IPT_RESET,
     {2 * N{1'b0}},
     {OW * N{1'b0}},
     `ISL_HP_SID_RESET,

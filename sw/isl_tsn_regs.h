@@ -573,6 +573,7 @@ static inline uint32_t isl_rec_left_ns(uint64_t word0)
 #define ISL_PARSE_PTP_PORTS           0x00Cu
 #define ISL_PARSE_CLASS               0x010u
 #define ISL_PARSE_SID                 0x014u
+#define ISL_PARSE_IP_TYPES            0x018u
 #define ISL_PARSE_CMP_CTRL(i)         (0x100u + 16u * (i))
 #define ISL_PARSE_CMP_MASK(i)         (0x104u + 16u * (i))
 #define ISL_PARSE_CMP_VALUE(i)        (0x108u + 16u * (i))
@@ -585,6 +586,10 @@ static inline uint32_t isl_rec_left_ns(uint64_t word0)
 /* PTP_PORTS */
 #define ISL_PARSE_PTP_EVENT_MASK      0x0000FFFFu
 #define ISL_PARSE_PTP_GENERAL_SHIFT   16u
+
+/* IP_TYPES */
+#define ISL_PARSE_IPV4_TYPE_MASK      0x0000FFFFu
+#define ISL_PARSE_IPV6_TYPE_SHIFT     16u
 
 /* CLASS */
 #define ISL_PARSE_PCP_SHIFT(pcp)      (3u * (pcp))
@@ -617,6 +622,7 @@ static inline uint32_t isl_rec_left_ns(uint64_t word0)
 #define ISL_PARSE_PTP_PORTS_RESET     0x0140013Fu
 #define ISL_PARSE_CLASS_RESET         0x00FAC688u
 #define ISL_PARSE_SID_RESET           0x00000040u
+#define ISL_PARSE_IP_TYPES_RESET      0x86DD0800u
 
 /* =============================================================================
  * Stream table registers

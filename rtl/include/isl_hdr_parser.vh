@@ -33,8 +33,6 @@
 `define ISL_HP_ANCHOR_PAY    2'd3
 
 // Fixed protocol values
-`define ISL_HP_ETYPE_IPV4    16'h0800
-`define ISL_HP_ETYPE_IPV6    16'h86DD
 `define ISL_HP_PROTO_UDP     8'd17
 `define ISL_HP_PTP_HDR       34
 
@@ -51,6 +49,7 @@
 `define ISL_HP_PTP_PORTS     10'h00C
 `define ISL_HP_CLASS         10'h010
 `define ISL_HP_SID           10'h014
+`define ISL_HP_IP_TYPES      10'h018
 `define ISL_HP_CMP_BASE      10'h100
 `define ISL_HP_CMP_STRIDE    16
 `define ISL_HP_CMP_CTRL      2'd0
@@ -75,13 +74,14 @@
 `define ISL_HP_PORTS_RESET   32'h0140_013F
 `define ISL_HP_CLASS_RESET   27'h0FA_C688
 `define ISL_HP_SID_RESET     7'h40
+`define ISL_HP_IPT_RESET     32'h86DD_0800
 
 // -----------------------------------------------------------------------------
 // Configuration groups, by the stage that adopts them
 // -----------------------------------------------------------------------------
-// Group 1: {anchors[15..0], offsets[15..0], sid, class, ptp type, rtag type,
-// tpids}
-`define ISL_HP_G1_W          354
+// Group 1: {ip types, anchors[15..0], offsets[15..0], sid, class, ptp type,
+// rtag type, tpids}
+`define ISL_HP_G1_W          386
 `define ISL_HP_G1_TPID0      15:0
 `define ISL_HP_G1_TPID1      31:16
 `define ISL_HP_G1_RTAG       47:32
@@ -90,6 +90,8 @@
 `define ISL_HP_G1_SID        97:91
 `define ISL_HP_G1_OFS_LSB    98
 `define ISL_HP_G1_ANC_LSB    322
+`define ISL_HP_G1_IPV4       369:354
+`define ISL_HP_G1_IPV6       385:370
 
 // Group 2: {values, masks, enables}
 `define ISL_HP_G2_W          1040
@@ -103,16 +105,17 @@
 // -----------------------------------------------------------------------------
 // Layer 2 decode (stage 1)
 // -----------------------------------------------------------------------------
-`define ISL_HP_D1_W          46
+`define ISL_HP_D1_W          32
 `define ISL_HP_D1_TAG1       0
 `define ISL_HP_D1_TAGS       2:1
 `define ISL_HP_D1_RTAG       3
 `define ISL_HP_D1_RSEQ       19:4
 `define ISL_HP_D1_L2         20
-`define ISL_HP_D1_ETYPE      36:21
-`define ISL_HP_D1_L3POS      41:37
-`define ISL_HP_D1_PTPE       42
-`define ISL_HP_D1_CLASS      45:43
+`define ISL_HP_D1_IPV4E      21
+`define ISL_HP_D1_IPV6E      22
+`define ISL_HP_D1_L3POS      27:23
+`define ISL_HP_D1_PTPE       28
+`define ISL_HP_D1_CLASS      31:29
 
 // Layer 3 decode (stage 2)
 `define ISL_HP_D2_W          19

@@ -84,6 +84,8 @@ module tb;
     logic [15:0]            tpid1;
     logic [15:0]            rtag;
     logic [15:0]            ptpe;
+    logic [15:0]            ipv4;
+    logic [15:0]            ipv6;
     logic [15:0]            port_event;
     logic [15:0]            port_general;
     logic [7:0][2:0]        pcp_map;
@@ -107,6 +109,8 @@ module tb;
     c.tpid1 = 16'h88A8;
     c.rtag = 16'hF1C1;
     c.ptpe = 16'h88F7;
+    c.ipv4 = 16'h0800;
+    c.ipv6 = 16'h86DD;
     c.port_event = 16'd319;
     c.port_general = 16'd320;
     for (int p = 0; p < 8; p++) c.pcp_map[p] = 3'(p);
@@ -137,6 +141,7 @@ module tb;
     w[26:24] = c.default_class;
     offs.push_back(10'h010); vals.push_back(w);
     offs.push_back(10'h014); vals.push_back({25'd0, c.ip_port, c.ip_dscp, c.ip_src, 2'd0, c.method});
+    offs.push_back(10'h018); vals.push_back({c.ipv6, c.ipv4});
     for (int i = 0; i < N; i++) begin
       offs.push_back(10'(10'h100 + 16 * i)); vals.push_back({c.enable[i], 13'd0, c.anchor[i], 2'd0, c.offset[i]});
       offs.push_back(10'(10'h104 + 16 * i)); vals.push_back(c.mask[i]);
@@ -246,8 +251,8 @@ module tb;
     r.ptpe = r.etype == c.ptpe;
     // layer 3
     if (n > r.l3) begin
-      r.v4 = r.etype == 16'h0800 && d[r.l3][7:4] == 4 && d[r.l3][3:0] >= 5;
-      r.v6 = r.etype == 16'h86DD && d[r.l3][7:4] == 6;
+      r.v4 = r.etype == c.ipv4 && d[r.l3][7:4] == 4 && d[r.l3][3:0] >= 5;
+      r.v6 = r.etype == c.ipv6 && d[r.l3][7:4] == 6;
     end
     if (r.v4) r.l4 = r.l3 + 4 * d[r.l3][3:0];
     if (r.v6) r.l4 = r.l3 + 40;
@@ -419,6 +424,11 @@ module tb;
     pending_cfg = 0;
   endtask
 
+  // Frames parsed as IP under EtherTypes other than the standard ones, and
+  // standard IP EtherTypes refused under other settings
+  int n_ip_moved = 0;
+  int n_ip_refused = 0;
+
   function automatic void model_apply(int index, longint key);
     pending = 1;
     pending_key = key;
@@ -566,6 +576,9 @@ module tb;
       end
       ph.req = ctx_req[cur_ctx];
       exp_ph[t+ANL_LAT] = ph;
+      if (r.l3kind != 0 && r.etype != 16'h0800 && r.etype != 16'h86DD) n_ip_moved++;
+      if (r.l2 && r.l3kind == 0 && (r.etype == 16'h0800 || r.etype == 16'h86DD) &&
+          (r.etype != c.ipv4 && r.etype != c.ipv6)) n_ip_refused++;
       if (cur_ctx == 1) p_open = chk == `ISL_CHK_MCRC;
     end
   endfunction
@@ -859,6 +872,16 @@ module tb;
     return c;
   endfunction
 
+  // Copy of a library IP frame with its EtherType replaced by the one that a
+  // setting gives for its IP version
+  function automatic bytes_t retyped(bytes_t d, cfg_t c);
+    bytes_t f = d;
+    dec_t r = decode(d, reset_cfg());
+    if (r.v4) {f[r.l3-2], f[r.l3-1]} = c.ipv4;
+    if (r.v6) {f[r.l3-2], f[r.l3-1]} = c.ipv6;
+    return f;
+  endfunction
+
   // Stream table contents: the keys of every other library frame under a setting
   task automatic fill_table(cfg_t c);
     logic [97:0] key;
@@ -995,6 +1018,11 @@ module tb;
         c.port_event = 16'd2000;
         c.port_general = 16'd3000;
       end
+      // IP EtherTypes moved, with the standard IPv4 one taken for IPv6
+      if (m == 3 || m == 7) begin
+        c.ipv4 = 16'h88B5;
+        c.ipv6 = (m == 7) ? 16'h0800 : 16'h88B6;
+      end
       cfgs.push_back(c);
       fill_table(c);
       idle(ANL_LAT + 4);
@@ -1004,6 +1032,10 @@ module tb;
       foreach (lib[i]) send_express(lib[i]);
       // 3: the same frames preempted, with express frames in between
       foreach (lib[i]) send_preempted(lib[i], $urandom_range(2, 4), 1'b1);
+      if (m == 3 || m == 7) begin
+        foreach (lib[i]) send_express(retyped(lib[i], c));
+        foreach (lib[i]) send_preempted(retyped(lib[i], c), $urandom_range(2, 4), 1'b1);
+      end
     end
 
     // 4: headers split at every point of a fragment boundary, tagged and
@@ -1076,6 +1108,9 @@ module tb;
     if (exp_pw.size() != 0 || exp_pe.size() != 0 || exp_pc.size() != 0 || exp_ph.size() != 0)
       fail("expected outputs left over");
     if (n_ph < 1000 || n_pw < 200 || n_req < 200 || n_hit < 50 || n_drop < 5) fail("too little exercised");
+    if (n_ip_moved < 20 || n_ip_refused < 20) fail("moved IP EtherTypes not exercised");
+    $display("RESULT: %0d results of IP frames under moved EtherTypes, %0d standard IP EtherTypes refused",
+             n_ip_moved, n_ip_refused);
     if (n_pe != n_ph || n_pe_start < 20 || n_pe_end < 20 || n_pe_late < 5 || n_pe_tight < 500)
       fail("early class cases not reached");
     $display("RESULT: %0d early classes, %0d at a START, %0d unsettled at END, %0d after cycle 5 behind idle cycles",
