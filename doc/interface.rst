@@ -3667,6 +3667,17 @@ entry. An entry event of a START entry is timed at the first data octet,
 whatever octets the units report. LINE entries and entries outside an mPacket
 give no event.
 
+The gate mirror decides CLOSED and GUARD on DATA entries only, at the first
+octet of the mPacket sent while the gate of its class is closed. A gate that
+is closed at the first data octet is therefore decided at octet 0 of the first
+DATA entry, never on the START entry, and that entry's event is timed at the
+highest octet among all its decisions. For example, a comparator that matches
+at octet 3 of the same entry times the event, and the gate decision with it,
+at octet 3. When the entries of an mPacket are not taken in consecutive
+cycles, the class can be unknown at the deciding entry. The decision is then
+made by the first DATA entry that knows the class, at its octet 0, at most
+two entries after the deciding octet.
+
 The end event carries ``ISL_EV_END`` and the error classes of the mPacket in
 ``ISL_EV_ERR``, in the bit order of the capture filter (section 6.7): check
 bad, giant, runt, fragment break, bad preamble, truncated and bad SMD. The

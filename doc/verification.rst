@@ -458,8 +458,8 @@ Target                        Result  Figures
                                       the timer, 2,237 drops all in 3 staging markers
 ``test-top-verilator``        pass    smoke, bufends, timer and closetable under Verilator
 ``test-trig-ontime``          pass    80 edges, each in its exact cycle
-``test-trig-latency``         fail    worst decision 88.5 ns in every class; 3 of 26 gate firings
-                                      0.96 ns later than the model (3.1)
+``test-trig-latency``         pass    worst decision 88.5 ns in every class; a gate closed at the
+                                      first data octet is timed with its DATA entry's other decisions
 ``test-trig-midframe``        pass    octets 15 (released at 16), 400, 1,000 and 9,215 on time
 ``test-trig-window``          pass    windows expire on tokens with every port idle
 ``test-trig-tin``             pass    worst decision 87.0 ns
@@ -501,8 +501,6 @@ Test                       Issue
 =========================  ================================================================
 ``test-top-timing-sweep``  below about 25 ppm the servo has no beat flip within 100 us, so
                            ports keep their acquisition error of up to 0.64 ns
-``test-trig-latency``      3 of 26 gate firings carry an event time three octets later
-                           than the model's; the cause is not yet found
 ``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
                            takes up to 8 cycles there, so the decision comes up to
                            106 ns after the deciding octet

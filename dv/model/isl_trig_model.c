@@ -420,13 +420,14 @@ void isl_trig_frame_end(void)
             decide(&entry[k], frame_code[k]);
         }
 
-    /* Gate of class 0: CLOSED at the first octet sent while it is closed, on
-     * the START entry when that is the first data octet, and GUARD as well
-     * when the list closed it inside the mPacket */
-    if (p->gate.running) {
+    /* Gate of class 0: CLOSED at the first octet sent while it is closed, and
+     * GUARD as well when the list closed it inside the mPacket. Gate decisions
+     * belong to DATA entries, so a gate closed at the first data octet is
+     * decided at octet 0 of the first DATA entry. */
+    if (p->gate.running && length > 0) {
         if (gate_closed(&p->gate, frame_first)) {
-            start.gate |= GK_CLOSED;
-            decide(&start, 0);
+            entry[0].gate |= GK_CLOSED;
+            decide(&entry[0], 0);
         } else {
             for (int i = 1; i < length; i++)
                 if (gate_closed(&p->gate, frame_first + OCTET_NS * i)) {
