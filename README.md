@@ -57,13 +57,17 @@ through an AXI4-Lite slave.
   IPv4 with options, IPv6, UDP, PTP over Ethernet and UDP, 16 masked
   comparators at four anchors, a classification key, stream keys for four
   identification methods and a CRC-64 signature of the first 64 octets, with
-  express and preemptable contexts across fragments.
+  express and preemptable contexts across fragments. The TPIDs, the R-TAG,
+  PTP, IPv4 and IPv6 EtherTypes and the PTP ports come from shadowed
+  registers with the standard values at reset.
 - Stream table of 16,384 keys in two hashed banks of 2,560 four-way rows, a
   fixed lookup slot per port, and insert, delete and move through a window.
 - Gate mirror per port with double-buffered lists of 1,024 entries for eight
   classes, close tables, changes at a PTP time, phases computed ahead of every
   step and change, and exact gate states at the first and last octet from a
-  transition history.
+  transition history. Every frame record carries the time left in its class's
+  window as a 6-bit floating-point code of 8 ns units, rounded down and
+  saturating at 917,504 ns.
 - Preemption tracker per port with express and preemptable contexts, SMD
   sequence, fragment-count and size checks, gates during a preemption, and
   frame ends that carry the frame's own start time.
@@ -143,11 +147,6 @@ measured each.
   ports is decided up to 106 ns after its deciding octet, so a FRER trigger
   with the 100 ns default delay fires late and is counted late
   (`test-anl-frer-trig`). Every other event class is decided within 88.5 ns.
-- In `test-trig-latency`, 3 of 26 gate firings carry an event time three octets
-  (0.96 ns) later than the model's. The cause, in the gate mirror's decision
-  octet or in the model, is not yet found.
-- The record does not carry the time left in the gate window, because the
-  32-octet record has no free field. The end event carries it.
 - The TRIGGER record converts its fire time with the epoch in force at its
   place in the ring, so a step between event and firing offsets it.
 - A record builder's drop marker that was placed in staging and is then lost
