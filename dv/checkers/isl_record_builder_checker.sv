@@ -306,3 +306,40 @@ bind isl_record_buffer isl_record_buffer_checker #(
     .pend_reg     (pend_reg),
     .line_addr_reg(line_addr_reg)
 );
+
+// -----------------------------------------------------------------------------
+// Time left code of the record join
+// -----------------------------------------------------------------------------
+module isl_record_join_checker (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        pg_valid,
+    input wire [31:0] left_ns,
+    input wire [ 5:0] left_code
+);
+
+  function automatic longint unsigned code_value(input logic [6:0] code);
+    longint unsigned exponent = code[5:2];
+    longint unsigned mantissa = code[1:0];
+    if (code > 7'd63) return 64'hFFFF_FFFF_FFFF;
+    if (exponent == 0) return mantissa * 8;
+    return (4 + mantissa) << (exponent + 2);
+  endfunction
+
+  // Rounded down: the code's value fits under the time left and the next
+  // code's value does not, except at the saturating top code
+  a_left_rounded_down :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        pg_valid |-> code_value({1'b0, left_code}) <= longint'(left_ns) &&
+        code_value({1'b0, left_code} + 7'd1) > longint'(left_ns))
+  else $error("time left %0d ns coded as %0d", $sampled(left_ns), $sampled(left_code));
+
+endmodule
+
+bind isl_record_join isl_record_join_checker u_left_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .pg_valid (pg_valid),
+    .left_ns  (left_ns),
+    .left_code(left_code)
+);
