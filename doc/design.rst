@@ -394,9 +394,9 @@ analysis fields. Consumers align the streams with delay lines of their own.
 The record builder joins the results at ``ISL_ANL_LAT`` after the END entry and
 takes each one only when its valid is high in that exact cycle. An mPacket
 closed as truncated has no END, and its record carries no analysis result.
-The time left of the gate result is coded for word 0 as it enters the
-builder's delay line, so the priority encoder sits in the cycle after
-``pg_valid`` and the delay line carries six bits instead of 32.
+The time left of the gate result is coded for word 0 in the cycle of
+``pg_valid``, ahead of the builder's delay line, so the line carries six bits
+instead of 32.
 
 6.2 Octet times
 ---------------
