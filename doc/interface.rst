@@ -882,17 +882,8 @@ or change into account. The value of a code is:
 * ``(4 + LEFT_MAN) x 2^(LEFT_EXP + 2)`` ns otherwise.
 
 The code written is the largest one whose value does not exceed LEFT, so the
-value is rounded down. With ``v = floor(LEFT / 8)`` the code is LEFT_EXP 0 and
-LEFT_MAN ``v`` for ``v`` below 4. Otherwise, with ``n`` the position of the
-leading one of ``v``, it is LEFT_EXP ``n - 1`` and LEFT_MAN bits ``n-1:n-2`` of
-``v``, for ``n`` up to 16. The following table gives the values.
-
-==========  ===========================================  =================
-LEFT_EXP    Values                                       Step
-==========  ===========================================  =================
-0           0, 8, 16 and 24 ns                           8 ns
-e, 1 to 15  ``2^(e + 4)`` to ``7 x 2^(e + 2)`` ns        ``2^(e + 2)`` ns
-==========  ===========================================  =================
+value is rounded down, by less than a quarter of the value above 32 ns and by
+less than 8 ns below it.
 
 The largest code (LEFT_EXP 15, LEFT_MAN 3) has the value 917,504 ns and
 saturates. It is written for every LEFT of 917,504 ns or more, for a gate that
