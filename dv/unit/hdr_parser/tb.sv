@@ -1018,10 +1018,15 @@ module tb;
         c.port_event = 16'd2000;
         c.port_general = 16'd3000;
       end
-      // IP EtherTypes moved, with the standard IPv4 one taken for IPv6
-      if (m == 3 || m == 7) begin
+      // IP EtherTypes moved: one value for both, where the version decides,
+      // and the standard IPv4 one taken for IPv6
+      if (m == 3) begin
         c.ipv4 = 16'h88B5;
-        c.ipv6 = (m == 7) ? 16'h0800 : 16'h88B6;
+        c.ipv6 = 16'h88B5;
+      end
+      if (m == 7) begin
+        c.ipv4 = 16'h88B6;
+        c.ipv6 = 16'h0800;
       end
       cfgs.push_back(c);
       fill_table(c);
