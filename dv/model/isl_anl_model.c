@@ -354,6 +354,345 @@ void anl_gate_frame(const anl_gate_list_t *list, int tc, double first_ns, double
 }
 
 /* ----------------------------------------------------------------------------
+ * Gate schedule
+ * ------------------------------------------------------------------------- */
+static const int lane_units[8] = {0, 20972, 41943, 62915, 83886, 104858, 125829, 146801};
+
+double anl_octet_time(double first_ns, int octet)
+{
+    return first_ns + ((double)(octet >> 3) * ANL_WORD_UNITS + lane_units[octet & 7]) / 65536.0;
+}
+
+/* First cycle start of the new list at or after the change time */
+double anl_gate_change_time(double base_ns, double change_ns, double cycle_ns)
+{
+    double cycles;
+    if (base_ns >= change_ns) return base_ns;
+    cycles = ceil((change_ns - base_ns) / cycle_ns);
+    return base_ns + cycles * cycle_ns;
+}
+
+void anl_gate_sched_reset(anl_gate_sched_t *s)
+{
+    memset(s, 0, sizeof *s);
+    s->eras = 1;
+    s->era[0].swap_ns = -INFINITY;
+}
+
+double anl_gate_sched_offset(const anl_gate_sched_t *s, double mono_ns)
+{
+    double offset = 0.0;
+    int i;
+    for (i = 0; i < s->steps; i++)
+        if (mono_ns >= s->step_ns[i]) offset = s->step_offset_ns[i];
+    return offset;
+}
+
+/* Next step instant after t */
+static double next_step(const anl_gate_sched_t *s, double t)
+{
+    double next = INFINITY;
+    int i;
+    for (i = 0; i < s->steps; i++)
+        if (s->step_ns[i] > t && s->step_ns[i] < next) next = s->step_ns[i];
+    return next;
+}
+
+/* First monotonic instant from t on whose linear time reaches E */
+static double reach_linear(const anl_gate_sched_t *s, double e_ns, double t)
+{
+    double from = t;
+    int guard;
+    for (guard = 0; guard <= ANL_GATE_STEPS; guard++) {
+        double until = next_step(s, from);
+        double candidate = e_ns - anl_gate_sched_offset(s, from);
+        if (candidate < from) candidate = from;
+        if (candidate < until) return candidate;
+        from = until;
+    }
+    return INFINITY;
+}
+
+static void place_swaps(anl_gate_sched_t *s)
+{
+    int i;
+    for (i = 1; i < s->eras; i++)
+        s->era[i].swap_ns = reach_linear(s, s->era[i].list.anchor_ns, s->era[i].commit_ns);
+}
+
+void anl_gate_sched_commit(anl_gate_sched_t *s, const anl_gate_list_t *list, double extension_ns,
+                           double base_ns, double change_ns, double commit_ns, double armed_ns)
+{
+    anl_gate_era_t *prev = &s->era[s->eras - 1];
+    anl_gate_era_t *next;
+    double e_ns = anl_gate_change_time(base_ns, change_ns, list->cycle_ns);
+    if (s->eras == ANL_GATE_ERAS) return;
+    next = &s->era[s->eras++];
+    next->list = *list;
+    next->list.running = 1;
+    next->list.anchor_ns = e_ns;
+    next->extension_ns = extension_ns;
+    next->commit_ns = commit_ns;
+    next->armed_ns = armed_ns;
+    next->followed = 0;
+
+    /* Last cycle of the old list: truncated, or extended by one cycle */
+    prev->followed = 1;
+    if (prev->list.running) {
+        double c0 = prev->list.cycle_ns;
+        double r = e_ns - prev->list.anchor_ns - floor((e_ns - prev->list.anchor_ns) / c0) * c0;
+        double length = r > prev->extension_ns ? r : r + c0;
+        prev->last_start_ns = e_ns - length;
+    }
+    place_swaps(s);
+}
+
+void anl_gate_sched_step(anl_gate_sched_t *s, double instant_ns, double offset_ns,
+                         double request_ns)
+{
+    if (s->steps == ANL_GATE_STEPS) return;
+    s->step_ns[s->steps] = instant_ns;
+    s->step_offset_ns[s->steps] = offset_ns;
+    s->step_request_ns[s->steps] = request_ns;
+    s->steps++;
+    place_swaps(s);
+}
+
+static int era_at(const anl_gate_sched_t *s, double mono_ns)
+{
+    int era = 0;
+    int i;
+    for (i = 1; i < s->eras; i++)
+        if (s->era[i].swap_ns <= mono_ns) era = i;
+    return era;
+}
+
+/* Entry, phase and cycle start of an era's list at linear time P. The held
+   part of an extended last cycle shows the last entry run. */
+static int era_entry(const anl_gate_sched_t *s, int era, double linear_ns, double *phase,
+                     double *cycle_start, double *entry_end)
+{
+    const anl_gate_era_t *r = &s->era[era];
+    const anl_gate_list_t *l = &r->list;
+    double end;
+    int k;
+    if (r->followed && era + 1 < s->eras && linear_ns >= r->last_start_ns &&
+        linear_ns < s->era[era + 1].list.anchor_ns) {
+        *cycle_start = r->last_start_ns;
+        *phase = linear_ns - r->last_start_ns;
+        if (*phase < l->cycle_ns) {
+            k = gate_entry(l, *phase, &end);
+        } else {
+            k = gate_entry(l, nextafter(l->cycle_ns, 0.0), &end);
+            end = INFINITY;
+        }
+    } else {
+        *phase = cycle_phase(l, linear_ns, cycle_start);
+        k = gate_entry(l, *phase, &end);
+    }
+    *entry_end = end;
+    return k;
+}
+
+int anl_gate_sched_state(const anl_gate_sched_t *s, double mono_ns)
+{
+    int era = era_at(s, mono_ns);
+    double phase;
+    double start;
+    double end;
+    if (!s->era[era].list.running) return 0xFF;
+    return s->era[era].list.gates[era_entry(s, era, mono_ns + anl_gate_sched_offset(s, mono_ns),
+                                            &phase, &start, &end)];
+}
+
+/* Next instant after t at which the gates can change: an entry or cycle
+   boundary, a step or a swap */
+double anl_gate_sched_next_edge(const anl_gate_sched_t *s, double mono_ns)
+{
+    double next = next_step(s, mono_ns);
+    int era = era_at(s, mono_ns);
+    int i;
+    for (i = era + 1; i < s->eras; i++)
+        if (s->era[i].swap_ns > mono_ns && s->era[i].swap_ns < next) next = s->era[i].swap_ns;
+    if (s->era[era].list.running) {
+        double offset = anl_gate_sched_offset(s, mono_ns);
+        double phase;
+        double start;
+        double end;
+        double boundary;
+        era_entry(s, era, mono_ns + offset, &phase, &start, &end);
+        boundary = start + end - offset;
+        if (boundary > mono_ns && boundary < next) next = boundary;
+    }
+    return next;
+}
+
+/* A step or swap in (from, to] */
+static int reload_between(const anl_gate_sched_t *s, double from_ns, double to_ns)
+{
+    int i;
+    for (i = 0; i < s->steps; i++)
+        if (s->step_ns[i] > from_ns && s->step_ns[i] <= to_ns) return 1;
+    for (i = 1; i < s->eras; i++)
+        if (s->era[i].swap_ns > from_ns && s->era[i].swap_ns <= to_ns) return 1;
+    return 0;
+}
+
+static int edge_near(const anl_gate_sched_t *s, double t_ns, double tolerance_ns)
+{
+    return anl_gate_sched_next_edge(s, t_ns - tolerance_ns) <= t_ns + tolerance_ns;
+}
+
+/* Class closed at any instant strictly between two times */
+int anl_gate_sched_closed_between(const anl_gate_sched_t *s, int tc, double from_ns,
+                                  double to_ns, double tolerance_ns, int *uncertain)
+{
+    double t = from_ns;
+    int guard;
+    *uncertain = edge_near(s, from_ns, tolerance_ns) || edge_near(s, to_ns, tolerance_ns);
+    for (guard = 0; guard < 1000000 && t < to_ns; guard++) {
+        if (!(anl_gate_sched_state(s, t) >> tc & 1)) return 1;
+        t = anl_gate_sched_next_edge(s, t);
+    }
+    return 0;
+}
+
+/* Distance from the start of entry k to the next start of an entry with
+   class c closed, in the steady run of cycles */
+static double close_distance(const anl_gate_list_t *l, int k, int tc)
+{
+    double start = 0.0;
+    double start_k = 0.0;
+    double first_close = -1.0;
+    int j;
+    for (j = 0; j < l->entries && start < l->cycle_ns; j++) {
+        if (j == k) start_k = start;
+        if (!(l->gates[j] >> tc & 1)) {
+            if (first_close < 0.0) first_close = start;
+            if (j > k) return start - start_k;
+        }
+        start += l->interval_ns[j];
+    }
+    if (first_close < 0.0) return INFINITY;
+    return l->cycle_ns - start_k + first_close;
+}
+
+static double start_phase(const anl_gate_list_t *l, int k)
+{
+    double start = 0.0;
+    int j;
+    for (j = 0; j < k; j++) start += l->interval_ns[j];
+    return start;
+}
+
+static unsigned whole_ns(double ns)
+{
+    if (ns < 0.0) ns = 0.0;
+    return ns >= 4294967295.0 ? ANL_LEFT_NEVER : (unsigned)floor(ns);
+}
+
+/* Step or change pending for a first octet at t: 0 no, 1 yes, 2 either */
+static int step_pending(const anl_gate_sched_t *s, int i, double t)
+{
+    if (t >= s->step_ns[i] || t < s->step_request_ns[i] - 100.0) return 0;
+    if (t < s->step_request_ns[i] + 2000.0 || t > s->step_ns[i] - 100.0) return 2;
+    return 1;
+}
+
+static int change_pending(const anl_gate_sched_t *s, int i, double t)
+{
+    const anl_gate_era_t *r = &s->era[i];
+    if (t >= r->swap_ns || t < r->commit_ns - 100.0) return 0;
+    if (t < r->armed_ns + 100.0) return 2;
+    return 1;
+}
+
+/* Time left for class c at the first octet, under one reading of the
+   uncertain pending step (bit 0) and change (bit 1) */
+static unsigned time_left(const anl_gate_sched_t *s, int tc, double t, int reading, int *cut)
+{
+    int era = era_at(s, t);
+    const anl_gate_list_t *l = &s->era[era].list;
+    double offset = anl_gate_sched_offset(s, t);
+    double d = INFINITY;
+    double limit = INFINITY;
+    double cut_at = INFINITY;
+    int i;
+
+    *cut = 0;
+    if (!(anl_gate_sched_state(s, t) >> tc & 1)) return 0;
+    if (l->running) {
+        double phase;
+        double start;
+        double end;
+        int k = era_entry(s, era, t + offset, &phase, &start, &end);
+        double distance = close_distance(l, k, tc);
+        if (distance < 4294967295.0) {
+            d = start_phase(l, k) + distance - phase;
+            if (d < 0.0) d = 0.0;
+        }
+    }
+
+    for (i = 0; i < s->steps; i++) {
+        int pending = step_pending(s, i, t);
+        if (pending == 1 || (pending == 2 && (reading & 1))) {
+            if (s->step_ns[i] < limit) limit = s->step_ns[i];
+            if (s->step_ns[i] < cut_at) cut_at = s->step_ns[i];
+        }
+    }
+    for (i = 1; i < s->eras; i++) {
+        int pending = change_pending(s, i, t);
+        if (pending == 1 || (pending == 2 && (reading & 2))) {
+            const anl_gate_era_t *prev = &s->era[i - 1];
+            double e_ns = s->era[i].list.anchor_ns;
+            double m_ns = e_ns;
+            if (prev->list.running && prev->last_start_ns + prev->list.cycle_ns < e_ns)
+                m_ns = prev->last_start_ns + prev->list.cycle_ns;
+            if (m_ns - offset < limit) limit = m_ns - offset;
+            if (e_ns - offset < cut_at) cut_at = e_ns - offset;
+        }
+    }
+
+    if (limit == INFINITY) return d == INFINITY ? ANL_LEFT_NEVER : whole_ns(d);
+    if (d != INFINITY && t + d < limit) return whole_ns(d);
+    *cut = 1;
+    return whole_ns(cut_at - t);
+}
+
+void anl_gate_sched_frame(const anl_gate_sched_t *s, int tc, double first_ns, int octets,
+                          double tolerance_ns, anl_gate_result_t *out)
+{
+    double valid_until = -INFINITY;
+    double last_ns = anl_octet_time(first_ns, octets > 0 ? octets - 1 : 0);
+    double closed_ns = 0.0;
+    int state = 0xFF;
+    int i;
+    int reading;
+
+    memset(out, 0, sizeof *out);
+    out->running = s->era[era_at(s, first_ns)].list.running;
+    for (i = 0; i < (octets > 0 ? octets : 1); i++) {
+        double t = anl_octet_time(first_ns, i);
+        if (t >= valid_until) {
+            state = anl_gate_sched_state(s, t);
+            valid_until = anl_gate_sched_next_edge(s, t);
+        }
+        if (i == 0) out->first = state >> tc & 1;
+        if (!out->closed && !(state >> tc & 1)) {
+            out->closed = 1;
+            closed_ns = t;
+        }
+    }
+    out->last = state >> tc & 1;
+    out->guard = out->first && out->closed && !reload_between(s, first_ns, closed_ns);
+    out->reloaded = reload_between(s, first_ns, last_ns);
+    out->uncertain = edge_near(s, first_ns, tolerance_ns) || edge_near(s, last_ns, tolerance_ns) ||
+                     (out->closed && edge_near(s, closed_ns, tolerance_ns));
+    for (reading = 0; reading < 4; reading++)
+        out->left[reading] = time_left(s, tc, first_ns, reading, &out->cut[reading]);
+}
+
+/* ----------------------------------------------------------------------------
  * Preemption tracker
  * ------------------------------------------------------------------------- */
 void anl_tracker_reset(anl_tracker_t *t)

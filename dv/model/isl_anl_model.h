@@ -124,6 +124,62 @@ int      anl_gate_closed_between(const anl_gate_list_t *list, int tc, double fro
                                  double to_ns);
 
 /* ----------------------------------------------------------------------------
+ * Gate schedule of a port: lists in turn, their changes and the time steps
+ * ------------------------------------------------------------------------- */
+#define ANL_GATE_ERAS    24
+#define ANL_GATE_STEPS   16
+#define ANL_WORD_UNITS   167772     /* 2.56 ns in 2^-16 ns */
+
+/* Monotonic times in ns, list times in linear ns */
+typedef struct {
+    anl_gate_list_t list;           /* anchor_ns is the change time E */
+    double          extension_ns;
+    double          commit_ns;      /* COMMIT write */
+    double          armed_ns;       /* PENDING seen set by then */
+    double          swap_ns;        /* the era begins */
+    int             followed;       /* a later change is armed */
+    double          last_start_ns;  /* S of the last cycle before that change */
+} anl_gate_era_t;
+
+typedef struct {
+    int            eras;
+    anl_gate_era_t era[ANL_GATE_ERAS];
+    int            steps;
+    double         step_ns[ANL_GATE_STEPS];
+    double         step_offset_ns[ANL_GATE_STEPS];  /* offset from the instant on */
+    double         step_request_ns[ANL_GATE_STEPS];
+} anl_gate_sched_t;
+
+
+typedef struct {
+    int      uncertain;             /* a transition or reload lies near a sampled octet */
+    int      first;
+    int      last;
+    int      closed;
+    int      guard;
+    unsigned left[4];               /* by reading of the uncertain step and change */
+    int      cut[4];
+    int      running;
+    int      reloaded;              /* a step or swap between the first and last octet */
+} anl_gate_result_t;
+
+double   anl_gate_change_time(double base_ns, double change_ns, double cycle_ns);
+void     anl_gate_sched_reset(anl_gate_sched_t *s);
+void     anl_gate_sched_commit(anl_gate_sched_t *s, const anl_gate_list_t *list,
+                               double extension_ns, double base_ns, double change_ns,
+                               double commit_ns, double armed_ns);
+void     anl_gate_sched_step(anl_gate_sched_t *s, double instant_ns, double offset_ns,
+                             double request_ns);
+double   anl_gate_sched_offset(const anl_gate_sched_t *s, double mono_ns);
+int      anl_gate_sched_state(const anl_gate_sched_t *s, double mono_ns);
+double   anl_gate_sched_next_edge(const anl_gate_sched_t *s, double mono_ns);
+int      anl_gate_sched_closed_between(const anl_gate_sched_t *s, int tc, double from_ns,
+                                       double to_ns, double tolerance_ns, int *uncertain);
+double   anl_octet_time(double first_ns, int octet);
+void     anl_gate_sched_frame(const anl_gate_sched_t *s, int tc, double first_ns, int octets,
+                              double tolerance_ns, anl_gate_result_t *out);
+
+/* ----------------------------------------------------------------------------
  * Preemption tracker
  * ------------------------------------------------------------------------- */
 #define ANL_PK_START_OPEN   0x01

@@ -320,6 +320,130 @@ static void test_gates(void)
 }
 
 /* ----------------------------------------------------------------------------
+ * Gate schedule: changes, last cycles, steps and the time left
+ * ------------------------------------------------------------------------- */
+static void list_of(anl_gate_list_t *list, double cycle_ns, int entries, const int *gates,
+                    const double *interval_ns)
+{
+    int k;
+    memset(list, 0, sizeof *list);
+    list->cycle_ns = cycle_ns;
+    list->entries = entries;
+    for (k = 0; k < entries; k++) {
+        list->gates[k] = gates[k];
+        list->interval_ns[k] = interval_ns[k];
+    }
+}
+
+static void expect_left(const char *what, const anl_gate_sched_t *s, int tc, double t,
+                        unsigned left, int cut)
+{
+    anl_gate_result_t r;
+    anl_gate_sched_frame(s, tc, t, 64, 0.001, &r);
+    expect(what, r.left[0], left);
+    checks++;
+    if (r.cut[0] != cut) {
+        failures++;
+        printf("FAIL %s: CUT %d, expected %d\n", what, r.cut[0], cut);
+    }
+}
+
+static void test_schedule(void)
+{
+    static anl_gate_sched_t s;
+    static anl_gate_list_t list;
+    static const int    gates_a[3] = {0xFF, 0xFE, 0xFF};
+    static const double ivl_a[3] = {300.0, 200.0, 500.0};
+    static const int    gates_b[2] = {0x0F, 0xFF};
+    static const double ivl_b[2] = {100.0, 500.0};
+    static const int    gates_c[2] = {0x00, 0xFF};
+    static const double ivl_c[2] = {100.0, 900.0};
+    static const int    gates_d[2] = {0xF0, 0xFF};
+    static const double ivl_d[2] = {250.0, 250.0};
+    anl_gate_result_t r;
+    int uncertain;
+
+    expect("change time, base ahead", (unsigned)anl_gate_change_time(5000.0, 100.0, 300.0), 5000);
+    expect("change time on a cycle start", (unsigned)anl_gate_change_time(100.0, 1000.0, 300.0),
+           1000);
+    expect("change time rounded up", (unsigned)anl_gate_change_time(100.0, 1001.0, 300.0), 1300);
+    checks++;
+    if (anl_octet_time(0.0, 9) != 188744.0 / 65536.0) {
+        failures++;
+        printf("FAIL octet 9 at %.9f ns\n", anl_octet_time(0.0, 9));
+    }
+
+    /* List A from 0: class 0 closed from 300 to 500 of every 1,000 ns */
+    anl_gate_sched_reset(&s);
+    expect("no list", anl_gate_sched_state(&s, 100.0), 0xFF);
+    list_of(&list, 1000.0, 3, gates_a, ivl_a);
+    anl_gate_sched_commit(&s, &list, 100.0, 0.0, 0.0, -100000.0, -99000.0);
+    expect("open before the first change time", anl_gate_sched_state(&s, -650.0), 0xFF);
+    expect("list A at 100", anl_gate_sched_state(&s, 100.0), 0xFF);
+    expect("list A at 350", anl_gate_sched_state(&s, 350.0), 0xFE);
+    expect_left("list A, left at 100", &s, 0, 100.0, 200, 0);
+    expect_left("list A, left at 100.5", &s, 0, 100.5, 199, 0);
+    expect_left("list A, left while closed", &s, 0, 350.0, 0, 0);
+    expect_left("list A, class never closed", &s, 1, 100.0, ANL_LEFT_NEVER, 0);
+
+    /* List B at 7,800 truncates the cycle of A that starts at 7,000 */
+    list_of(&list, 600.0, 2, gates_b, ivl_b);
+    anl_gate_sched_commit(&s, &list, 450.0, 0.0, 7300.0, 5000.0, 5100.0);
+    expect("truncated cycle at 7,350", anl_gate_sched_state(&s, 7350.0), 0xFE);
+    expect("truncated cycle at 7,790", anl_gate_sched_state(&s, 7790.0), 0xFF);
+    expect("list B at 7,800", anl_gate_sched_state(&s, 7800.0), 0x0F);
+    expect("list B at 7,900", anl_gate_sched_state(&s, 7900.0), 0xFF);
+    expect_left("window inside the last cycle", &s, 0, 7100.0, 200, 0);
+    expect_left("window cut at the change", &s, 0, 7600.0, 200, 1);
+    expect_left("never closed, cut at the change", &s, 4, 7100.0, 700, 1);
+    expect_left("after the change, never", &s, 0, 7850.0, ANL_LEFT_NEVER, 0);
+    expect_left("list B, left at 7,900", &s, 4, 7900.0, 500, 0);
+
+    /* Change inside a frame of class 4, and a close by the list of class 0 */
+    anl_gate_sched_frame(&s, 4, 7700.0, 400, 0.001, &r);
+    expect("frame over the change, first", r.first, 1);
+    expect("frame over the change, closed", r.closed, 1);
+    expect("frame over the change, last", r.last, 0);
+    expect("frame over the change, guard", r.guard, 0);
+    anl_gate_sched_frame(&s, 0, 7250.0, 300, 0.001, &r);
+    expect("frame into the close, guard", r.guard, 1);
+    expect("frame into the close, last", r.last, 0);
+    anl_gate_sched_frame(&s, 0, 7250.0, 100, 0.001, &r);
+    expect("frame before the close, closed", r.closed, 0);
+    expect("open gap", anl_gate_sched_closed_between(&s, 0, 7150.0, 7290.0, 0.001, &uncertain), 0);
+    expect("gap over the close", anl_gate_sched_closed_between(&s, 0, 7290.0, 7310.0, 0.001,
+                                                               &uncertain), 1);
+
+    /* List C at 31,000 extends the cycle of B that starts at 30,000 */
+    list_of(&list, 1000.0, 2, gates_c, ivl_c);
+    anl_gate_sched_commit(&s, &list, 0.0, 0.0, 30050.0, 20000.0, 20100.0);
+    expect("extended cycle at 30,050", anl_gate_sched_state(&s, 30050.0), 0x0F);
+    expect("held entry at 30,650", anl_gate_sched_state(&s, 30650.0), 0xFF);
+    expect("list C at 31,050", anl_gate_sched_state(&s, 31050.0), 0x00);
+    expect_left("held entry, cut at the change", &s, 4, 30650.0, 350, 1);
+    expect_left("window reaching the limit", &s, 4, 30200.0, 800, 1);
+
+    /* Backward step at 40,000 by 3,000 ns */
+    anl_gate_sched_step(&s, 40000.0, -3000.0, 35000.0);
+    expect("before the step", anl_gate_sched_state(&s, 39950.0), 0xFF);
+    expect("after the step", anl_gate_sched_state(&s, 40050.0), 0x00);
+    anl_gate_sched_frame(&s, 0, 39900.0, 400, 0.001, &r);
+    expect("frame over the step, closed", r.closed, 1);
+    expect("frame over the step, guard", r.guard, 0);
+    expect_left("window cut at the step", &s, 0, 39500.0, 500, 1);
+    expect_left("window before the step", &s, 0, 38200.0, 800, 0);
+    expect_left("closed before the step", &s, 0, 38000.0, 0, 0);
+
+    /* A forward step jumps past the change time of list D */
+    list_of(&list, 500.0, 2, gates_d, ivl_d);
+    anl_gate_sched_commit(&s, &list, 0.0, 0.0, 60000.0, 50000.0, 50100.0);
+    anl_gate_sched_step(&s, 55000.0, 7000.0, 52000.0);
+    expect("swap at the step", (unsigned)s.era[4].swap_ns, 55000);
+    expect("old list before the step", anl_gate_sched_state(&s, 54990.0), 0xFF);
+    expect("list D after the step", anl_gate_sched_state(&s, 55010.0), 0xF0);
+}
+
+/* ----------------------------------------------------------------------------
  * Preemption tracker
  * ------------------------------------------------------------------------- */
 static void tracker_packet(anl_tracker_t *t, int kind, int frame, int frag, int check, int len,
@@ -413,6 +537,7 @@ int main(void)
     test_parser();
     test_hashes();
     test_gates();
+    test_schedule();
     test_tracker();
     printf("analysis model self-test: %d checks, %d failures\n", checks, failures);
     if (failures == 0) printf("TEST PASSED\n");

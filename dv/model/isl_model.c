@@ -119,6 +119,8 @@ typedef struct {
     unsigned  w2_flags;     /* bits 31:29 of word 2 */
     uint64_t  w3;           /* word 3 without the gate bits */
     int       tc;
+    int       resuming;     /* resumes the open preemptable frame */
+    int       frame_tc;     /* class of that frame */
 
     long      seq_index;
     double    start_fs;
@@ -184,7 +186,12 @@ static int          core_resets;
 /* analysis state by port */
 static anl_parse_cfg_t parse_cfg[PORTS];
 static anl_tracker_t   tracker[PORTS];
-static anl_gate_list_t gate_list[PORTS];
+static anl_gate_sched_t gate_sched[PORTS];
+static anl_gate_list_t  gate_admin[PORTS];
+static double           frag_end_ns[PORTS];
+static int              frag_end_valid[PORTS];
+static double           gate_tolerance_ns = 0.01;
+static long             gate_stat[8];
 static unsigned char   pframe[PORTS][MAX_SYMBOLS];
 static int             pframe_len[PORTS];
 static int             pframe_open[PORTS];
@@ -302,9 +309,12 @@ void isl_model_init(int verbosity)
         memset(&tracker[p], 0, sizeof tracker[p]);
         tracker[p].min_frag = 64;
         tracker[p].min_final = 64;
-        memset(&gate_list[p], 0, sizeof gate_list[p]);
+        anl_gate_sched_reset(&gate_sched[p]);
+        memset(&gate_admin[p], 0, sizeof gate_admin[p]);
+        frag_end_valid[p] = 0;
         pframe_len[p] = pframe_open[p] = pframe_orphan[p] = anl_unknown[p] = 0;
     }
+    memset(gate_stat, 0, sizeof gate_stat);
     anl_sid_clear();
     analysis_checked = analysis_skipped = 0;
     step_count = 0;
@@ -398,6 +408,55 @@ void isl_model_step(double at_mono_ns, long long offset_ns, int offset_frac)
     steps[step_count].at_mono_ns = at_mono_ns;
     steps[step_count].offset_ns = (double)offset_ns + (double)offset_frac / 65536.0;
     step_count++;
+}
+
+/* ----------------------------------------------------------------------------
+ * Gate lists: monotonic times on the design's scale, list times linear
+ * ------------------------------------------------------------------------- */
+void isl_model_gate_entry(int port, int index, int gates, double interval_ns)
+{
+    if (index < 0 || index >= ANL_GATE_ENTRIES) return;
+    gate_admin[port].gates[index] = gates & 0xFF;
+    gate_admin[port].interval_ns[index] = interval_ns;
+}
+
+void isl_model_gate_commit(int port, int entries, double cycle_ns, double extension_ns,
+                           double base_ns, double change_ns, double commit_ns, double armed_ns)
+{
+    gate_admin[port].entries = entries;
+    gate_admin[port].cycle_ns = cycle_ns;
+    anl_gate_sched_commit(&gate_sched[port], &gate_admin[port], extension_ns, base_ns, change_ns,
+                          commit_ns, armed_ns);
+}
+
+/* The step instant and the offset from it on, exactly */
+void isl_model_gate_step(double instant_ns, double offset_ns, double request_ns)
+{
+    int p;
+    for (p = 0; p < PORTS; p++)
+        anl_gate_sched_step(&gate_sched[p], instant_ns, offset_ns, request_ns);
+}
+
+double isl_model_gate_change_time(double base_ns, double change_ns, double cycle_ns)
+{
+    return anl_gate_change_time(base_ns, change_ns, cycle_ns);
+}
+
+int isl_model_gate_state(int port, double mono_ns)
+{
+    return anl_gate_sched_state(&gate_sched[port], mono_ns);
+}
+
+/* Comparator settings of a port's parser, in effect from the next mPacket */
+void isl_model_parse_cmp(int port, int index, int enable, int anchor, int offset, int mask,
+                         int value)
+{
+    anl_cmp_t *cmp = &parse_cfg[port].cmp[index & (ANL_COMPARATORS - 1)];
+    cmp->enable = enable;
+    cmp->anchor = anchor;
+    cmp->offset = offset;
+    cmp->mask = (uint32_t)mask;
+    cmp->value = (uint32_t)value;
 }
 
 /* ----------------------------------------------------------------------------
@@ -498,10 +557,8 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
     int resuming;
     int hit = 0;
     int handle = 0;
-    int pt_gate = 0;
     int frame_tc;
     double last_ns = first_ns + SLOT_NS * (rec->wirelen > 0 ? rec->wirelen - 1 : 0);
-    double gap_from_ns = t->last_octet_ns;
 
     t->preempt = port_state[port].preempt;
     rec->anl_known = !(anl_unknown[port] && preemptable);
@@ -538,14 +595,10 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
     }
     if (parse.key_valid) hit = anl_sid_lookup(port, parse.key_lo, parse.key_hi, &handle);
 
-    /* Gates of the frame's class during the preemption */
-    if (resuming && gate_list[port].running) {
-        if (anl_gate_closed_between(&gate_list[port], frame_tc, gap_from_ns, first_ns))
-            track.kinds |= ANL_PK_GATE_CLOSE;
-        if (!(anl_gate_state(&gate_list[port], first_ns) >> frame_tc & 1))
-            track.kinds |= ANL_PK_GATE_RESUME;
-        pt_gate = (track.kinds & (ANL_PK_GATE_CLOSE | ANL_PK_GATE_RESUME)) != 0;
-    }
+    /* The gates during the preemption depend on the record times and are
+       judged when the record is checked */
+    rec->resuming = resuming;
+    rec->frame_tc = frame_tc;
     anl_tracker_end(t, rec->kind, rec->frame, rec->frag, resuming, rec->chk, rec->wirelen,
                     parse.tc, last_ns, &track);
     if (anl_unknown[port] && (rec->kind == KIND_START || (rec->kind == KIND_CONT &&
@@ -554,7 +607,7 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
 
     memset(&no_gate, 0, sizeof no_gate);
     rec->w2_flags = anl_word2_flags(&track);
-    rec->w3 = anl_word3(&parse, hit, handle, &no_gate, pt_gate);
+    rec->w3 = anl_word3(&parse, hit, handle, &no_gate, 0);
     rec->tc = parse.tc;
 }
 
@@ -871,75 +924,83 @@ static void check_order(const rec_head_t *h)
     last_port = h->port;
 }
 
-/* Time left code of a frame record: the largest code whose value does not
-   exceed the time left, in ns */
-static unsigned left_code_value(int code)
+/* Gate bits of word 3 against the gate schedule, at the first-octet time the
+   record carries */
+static void check_gates(const rec_head_t *h, exp_rec_t *rec, uint64_t *expected,
+                        uint64_t *compare)
 {
-    unsigned exponent = (unsigned)code >> 2;
-    unsigned mantissa = (unsigned)code & 3u;
-    return exponent == 0 ? mantissa * 8u : (4u + mantissa) << (exponent + 2u);
+    anl_gate_sched_t *s = &gate_sched[h->port];
+    anl_gate_result_t g;
+    double first_ns = rec->seen_ns;
+    int preemptable = rec->kind == KIND_START || rec->kind == KIND_CONT;
+
+    anl_gate_sched_frame(s, rec->tc, first_ns, rec->wirelen, gate_tolerance_ns, &g);
+    *expected |= (uint64_t)g.first << 59 | (uint64_t)g.last << 60 | (uint64_t)g.closed << 61 |
+                 (uint64_t)g.guard << 62;
+    gate_stat[0]++;
+    if (g.uncertain) {
+        *compare &= ~(15ULL << 59);
+        gate_stat[1]++;
+    } else {
+        if (!g.first) gate_stat[2]++;
+        if (g.first && g.closed) gate_stat[3]++;
+        if (g.guard) gate_stat[4]++;
+        if (g.reloaded) gate_stat[7]++;
+    }
+    if (g.cut[0] && g.cut[3]) gate_stat[6]++;
+
+    /* Gates of the frame's class during the preemption */
+    if (rec->resuming && frag_end_valid[h->port]) {
+        int uncertain;
+        int pt_gate = anl_gate_sched_closed_between(s, rec->frame_tc, frag_end_ns[h->port],
+                                                    first_ns, gate_tolerance_ns, &uncertain) ||
+                      !(anl_gate_sched_state(s, first_ns) >> rec->frame_tc & 1);
+        *expected |= (uint64_t)pt_gate << 63;
+        if (uncertain) *compare &= ~(1ULL << 63);
+        else if (pt_gate) gate_stat[5]++;
+    } else if (rec->resuming) {
+        *compare &= ~(1ULL << 63);
+    }
+    if (preemptable) {
+        frag_end_valid[h->port] = rec->chk == CHK_MCRC;
+        frag_end_ns[h->port] = anl_octet_time(first_ns, rec->wirelen > 0 ? rec->wirelen - 1 : 0);
+    }
 }
 
-static int left_code(double left_ns)
-{
-    int code;
-    for (code = 63; code > 0; code--)
-        if ((double)left_code_value(code) <= left_ns) return code;
-    return 0;
-}
-
-/* Word 2 bits 31:29, word 3 and the time left code against the analysis model */
+/* Word 2 bits 31:29 and word 3 against the analysis model */
 static void check_analysis(const rec_head_t *h, exp_rec_t *rec, int trunc_seen)
 {
     uint64_t w2 = record_word[2];
     uint64_t w3 = record_word[3];
-    int seen_left = FIELD(record_word[0], 31, 28) << 2 | FIELD(record_word[0], 47, 46);
-    uint64_t expected;
+    uint64_t expected = rec->w3;
     uint64_t compare = ~0ULL;
-    anl_gate_t gate;
-    anl_parse_t no_parse;
-    double first_ns;
-    double last_ns;
 
     if (trunc_seen) {
         expect_eq("analysis bits of word 2 in a truncated record", FIELD(w2, 31, 29), 0, rec);
         expect_eq("word 3 of a truncated record", (long long)w3, 0, rec);
-        expect_eq("time left code of a truncated record", seen_left, 0, rec);
+        frag_end_valid[h->port] = 0;
         return;
     }
     if (!rec->anl_known || rec->excusable) {
         analysis_skipped++;
+        frag_end_valid[h->port] = 0;
         return;
     }
     analysis_checked++;
-    first_ns = rec->linear_ns + calibration_ns;
-    last_ns = first_ns + SLOT_NS * (rec->wirelen > 0 ? rec->wirelen - 1 : 0);
-    anl_gate_frame(&gate_list[h->port], rec->tc, first_ns, last_ns, tolerance_ns, &gate);
-    memset(&no_parse, 0, sizeof no_parse);
-    expected = rec->w3 | anl_word3(&no_parse, 0, 0, &gate, 0);
-    expected &= ~(7ULL << 29);
-    expected |= (uint64_t)rec->tc << 29;
 
-    /* A gate transition within the time tolerance of either end can fall on
-       either side */
-    if (gate.edge_near) compare &= ~(15ULL << 59);
+    /* A replaced time is not the first-octet time the gate mirror looked up */
+    if (h->unlocked) {
+        compare &= ~(31ULL << 59);
+        frag_end_valid[h->port] = 0;
+    } else {
+        check_gates(h, rec, &expected, &compare);
+    }
     expect_eq("analysis bits of word 2 (PT_SEQ, PT_SHORT, FRAME_END)", FIELD(w2, 31, 29),
               rec->w2_flags >> 29, rec);
-    /* The first-octet time is known within the tolerance, so the code may
-       lie anywhere between the codes of the time left at either bound */
-    {
-        double left = gate.left == ANL_LEFT_NEVER ? 4294967295.0 : (double)gate.left;
-        int low = left_code(left - tolerance_ns);
-        int high = left_code(gate.left == ANL_LEFT_NEVER ? left : left + tolerance_ns);
-        checks++;
-        if (seen_left < low || seen_left > high)
-            fail("port %d record at %.3f ns: time left code %d, expected %d to %d (left %u ns)",
-                 rec->port, rec->mono_ns, seen_left, low, high, gate.left);
-    }
     checks++;
     if ((w3 & compare) != (expected & compare))
         fail("port %d record at %.3f ns: word 3 is %016llx, expected %016llx (differing bits "
-             "%016llx)", rec->port, rec->mono_ns, (unsigned long long)w3,
+             "%016llx)", rec->port, rec->seen_ns, (unsigned long long)w3,
              (unsigned long long)expected, (unsigned long long)((w3 ^ expected) & compare));
 }
 
@@ -1545,6 +1606,8 @@ double isl_model_stat(int which)
     case 10: return (double)filtered_count[2];
     case 11: return (double)filtered_count[3];
     case 12: return (double)builder_dropped;
+    case 13: case 14: case 15: case 16: case 17: case 18: case 19: case 20:
+        return (double)gate_stat[which - 13];
     default: return 0.0;
     }
 }

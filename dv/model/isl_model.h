@@ -32,6 +32,15 @@ void     isl_model_port_reset(int port, double assert_fs, double release_fs);
 void     isl_model_core_reset(double assert_fs, double key_ns);
 void     isl_model_clock_stop(int port, double stop_fs, double start_fs);
 void     isl_model_step(double at_mono_ns, long long offset_ns, int offset_frac);
+void     isl_model_gate_entry(int port, int index, int gates, double interval_ns);
+void     isl_model_gate_commit(int port, int entries, double cycle_ns, double extension_ns,
+                               double base_ns, double change_ns, double commit_ns,
+                               double armed_ns);
+void     isl_model_gate_step(double instant_ns, double offset_ns, double request_ns);
+double   isl_model_gate_change_time(double base_ns, double change_ns, double cycle_ns);
+int      isl_model_gate_state(int port, double mono_ns);
+void     isl_model_parse_cmp(int port, int index, int enable, int anchor, int offset, int mask,
+                             int value);
 
 /* ----------------------------------------------------------------------------
  * Checking: records in ring order, one 64-bit word at a time
