@@ -19,6 +19,8 @@ void anl_parse_reset(anl_parse_cfg_t *cfg)
     cfg->tpid1 = 0x88A8;
     cfg->rtag_type = 0xF1C1;
     cfg->ptp_type = 0x88F7;
+    cfg->ipv4_type = 0x0800;
+    cfg->ipv6_type = 0x86DD;
     cfg->ptp_event = 319;
     cfg->ptp_general = 320;
     for (i = 0; i < 8; i++) cfg->pcp_map[i] = i;
@@ -91,7 +93,7 @@ void anl_parse_frame(const anl_parse_cfg_t *cfg, const unsigned char *f, int n, 
     }
 
     /* Layer 3 and 4 */
-    if (ethertype == 0x0800 && n > l3 && f[l3] >> 4 == 4 && (f[l3] & 15) >= 5) {
+    if (ethertype == (int)cfg->ipv4_type && n > l3 && f[l3] >> 4 == 4 && (f[l3] & 15) >= 5) {
         ip_known = 1;
         l4 = l3 + 4 * (f[l3] & 15);
         if (n >= l4) {
@@ -99,7 +101,7 @@ void anl_parse_frame(const anl_parse_cfg_t *cfg, const unsigned char *f, int n, 
             out->l3 = ANL_L3_IPV4;
         }
         if (n > l3 + 9 && f[l3 + 9] == 17 && (be16(f + l3 + 6) & 0x1FFF) == 0) udp_known = 1;
-    } else if (ethertype == 0x86DD && n > l3 && f[l3] >> 4 == 6) {
+    } else if (ethertype == (int)cfg->ipv6_type && n > l3 && f[l3] >> 4 == 6) {
         ip_known = 1;
         l4 = l3 + 40;
         if (n >= l4) {

@@ -42,6 +42,8 @@ typedef struct {
     unsigned  tpid1;
     unsigned  rtag_type;
     unsigned  ptp_type;
+    unsigned  ipv4_type;
+    unsigned  ipv6_type;
     unsigned  ptp_event;
     unsigned  ptp_general;
     int       pcp_map[8];

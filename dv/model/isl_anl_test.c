@@ -142,6 +142,19 @@ static void test_parser(void)
     expect("UDP after the R-TAG", r.udp, 1);
     expect("no PTP on port 7000", r.ptp, 0);
 
+    /* IP EtherTypes from IP_TYPES: the standard IPv4 value refused when
+       moved, and one value for both versions decided by the version */
+    cfg.ipv4_type = 0x88B5;
+    anl_parse_frame(&cfg, frame, 96, &r);
+    expect("IPv4 under a moved EtherType", r.l3, ANL_L3_NONE);
+    frame[22] = 0x88; frame[23] = 0xB5;
+    anl_parse_frame(&cfg, frame, 96, &r);
+    expect("IPv4 at the moved EtherType", r.l3, ANL_L3_IPV4);
+    cfg.ipv6_type = 0x88B5;
+    anl_parse_frame(&cfg, frame, 96, &r);
+    expect("one EtherType, version 4", r.l3, ANL_L3_IPV4);
+    anl_parse_reset(&cfg);
+
     /* PTP Sync over IPv4 UDP 319: RSEQ is the sequence id */
     begin();
     ipv4_udp(319, 44);
