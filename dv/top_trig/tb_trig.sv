@@ -100,27 +100,6 @@ module tb_trig;
   localparam int unsigned PARSE_BASE = 32'h03000;
   localparam int unsigned CMP_ENABLE = 32'h8000_0000;
 
-  // Gate mirror registers, window of port p
-  localparam int unsigned GM_CTRL          = 32'h000;
-  localparam int unsigned GM_STATUS        = 32'h004;
-  localparam int unsigned GM_COMMIT        = 32'h008;
-  localparam int unsigned GM_LIST_LEN      = 32'h010;
-  localparam int unsigned GM_BASE_NS       = 32'h014;
-  localparam int unsigned GM_BASE_SEC_LO   = 32'h018;
-  localparam int unsigned GM_BASE_SEC_HI   = 32'h01C;
-  localparam int unsigned GM_CYCLE         = 32'h020;
-  localparam int unsigned GM_EXTENSION     = 32'h024;
-  localparam int unsigned GM_CHANGE_NS     = 32'h028;
-  localparam int unsigned GM_CHANGE_SEC_LO = 32'h02C;
-  localparam int unsigned GM_CHANGE_SEC_HI = 32'h030;
-  localparam int unsigned GM_INDEX         = 32'h040;
-  localparam int unsigned GM_GATES         = 32'h044;
-  localparam int unsigned GM_INTERVAL      = 32'h048;
-  localparam int unsigned GM_STATUS_PENDING = 32'h002;
-  localparam int unsigned GM_STATUS_BUSY    = 32'h004;
-  localparam int unsigned GM_STATUS_REFUSED = 32'h010;
-  localparam int unsigned GM_STATUS_RUNNING = 32'h020;
-
   // Comparators: 0 to 7 always match and decide at octet 8m + 3, 13 and 14
   // end at frame octets 15 and 400, 15 finds the marker value
   localparam int          BUNCH_CMPS    = 8;
@@ -151,10 +130,6 @@ module tb_trig;
   // of six cycles
   localparam real SPEC_DECISION_NS = 68.0 + 2.56 * 18.0;
   localparam real REQUIRED_NS      = 100.0;
-
-  function automatic int unsigned gm_base(int port);
-    return 32'h10000 + 32'h1000 * port;
-  endfunction
 
   function automatic int unsigned seq_reg(int q, int unsigned offset);
     return TRG_SEQ0 + TRG_SEQ_STEP * q + offset;

@@ -364,9 +364,12 @@
             (phase > gate_close_ns - 1.5 && phase < gate_close_ns + 1.5));
   endfunction
 
+  `include "tb_gate_regs.svh"
+
   // Class 0 open from the cycle start to close_ns, closed to the cycle end
   task automatic gate_setup(int port, real cycle_ns, real close_ns);
-    int unsigned base = gm_base(port);
+    gate_list_t list;
+    int unsigned earlier;
     int unsigned value;
     longint start_ns;
     gate_port = port;
@@ -374,35 +377,23 @@
     gate_close_ns = close_ns;
     start_ns = longint'((now_ns() + 30000.0) / cycle_ns) * longint'(cycle_ns);
     gate_anchor_ns = real'(start_ns);
-    reg_write(base + GM_CTRL, 1);
-    reg_write(base + GM_LIST_LEN, 2);
-    reg_write(base + GM_INDEX, 0);
-    reg_write(base + GM_GATES, 32'hFF);
-    reg_write(base + GM_INTERVAL, int'(close_ns));
-    reg_write(base + GM_GATES, 32'hFE);
-    reg_write(base + GM_INTERVAL, int'(cycle_ns - close_ns));
-    reg_write(base + GM_CYCLE, int'(cycle_ns));
-    reg_write(base + GM_EXTENSION, 0);
-    reg_write(base + GM_BASE_NS, start_ns % 1000000000);
-    reg_write(base + GM_BASE_SEC_LO, start_ns / 1000000000);
-    reg_write(base + GM_BASE_SEC_HI, 0);
-    reg_write(base + GM_CHANGE_NS, start_ns % 1000000000);
-    reg_write(base + GM_CHANGE_SEC_LO, start_ns / 1000000000);
-    reg_write(base + GM_CHANGE_SEC_HI, 0);
-    reg_write(base + GM_COMMIT, 1);
-    do begin
-      repeat (50) @(posedge core_clk);
-      reg_read(base + GM_STATUS, value);
-    end while (value & GM_STATUS_BUSY);
-    check((value & GM_STATUS_PENDING) != 0 && (value & GM_STATUS_REFUSED) == 0,
+    list.entries = 2;
+    list.gates = '{8'hFF, 8'hFE};
+    list.interval = '{int'(close_ns), int'(cycle_ns - close_ns)};
+    list.cycle = int'(cycle_ns);
+    list.extension = 0;
+    list.base = start_ns;
+    gate_write(port, list);
+    gate_go(port, start_ns, earlier, value);
+    check((value & `SW_ISL_GM_STATUS_PENDING) != 0 && (value & `SW_ISL_GM_STATUS_REFUSED) == 0,
           $sformatf("gate commit on port %0d: STATUS %h", port, value));
     isl_trig_gate_list(port, gate_anchor_ns, cycle_ns);
     isl_trig_gate_entry(port, 32'hFF, close_ns);
     isl_trig_gate_entry(port, 32'hFE, cycle_ns - close_ns);
     wait_until_ns(gate_anchor_ns + 200.0);
-    reg_read(base + GM_STATUS, value);
-    check((value & GM_STATUS_RUNNING) != 0, $sformatf("gate list of port %0d not running, STATUS %h",
-                                                     port, value));
+    reg_read(gm_addr(port, `SW_ISL_GM_STATUS), value);
+    check((value & `SW_ISL_GM_STATUS_RUNNING) != 0,
+          $sformatf("gate list of port %0d not running, STATUS %h", port, value));
   endtask
 
   // ---------------------------------------------------------------------------
