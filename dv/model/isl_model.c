@@ -192,6 +192,7 @@ static double           frag_end_ns[PORTS];
 static int              frag_end_valid[PORTS];
 static double           gate_tolerance_ns = 0.01;
 static long             gate_stat[8];
+static long             pt_gate_count[PORTS][3];   /* GATE_CLOSE, GATE_RESUME, either */
 static unsigned char   pframe[PORTS][MAX_SYMBOLS];
 static int             pframe_len[PORTS];
 static int             pframe_open[PORTS];
@@ -315,6 +316,7 @@ void isl_model_init(int verbosity)
         pframe_len[p] = pframe_open[p] = pframe_orphan[p] = anl_unknown[p] = 0;
     }
     memset(gate_stat, 0, sizeof gate_stat);
+    memset(pt_gate_count, 0, sizeof pt_gate_count);
     anl_sid_clear();
     analysis_checked = analysis_skipped = 0;
     step_count = 0;
@@ -442,9 +444,19 @@ double isl_model_gate_change_time(double base_ns, double change_ns, double cycle
     return anl_gate_change_time(base_ns, change_ns, cycle_ns);
 }
 
-int isl_model_gate_state(int port, double mono_ns)
+/* GATE_CLOSE (0) and GATE_RESUME (1) decisions of checked continuations, and
+   continuations whose gates could go either way (2) */
+int isl_model_pt_gate_count(int port, int which)
 {
-    return anl_gate_sched_state(&gate_sched[port], mono_ns);
+    return (int)pt_gate_count[port][which];
+}
+
+/* PCP map and default class of a port's parser, as the CLASS register */
+void isl_model_parse_class(int port, int value)
+{
+    int pcp;
+    for (pcp = 0; pcp < 8; pcp++) parse_cfg[port].pcp_map[pcp] = value >> (3 * pcp) & 7;
+    parse_cfg[port].default_class = value >> 24 & 7;
 }
 
 /* Comparator settings of a port's parser, in effect from the next mPacket */
@@ -952,14 +964,21 @@ static void check_gates(const rec_head_t *h, exp_rec_t *rec, uint64_t *expected,
     /* Gates of the frame's class during the preemption */
     if (rec->resuming && frag_end_valid[h->port]) {
         int uncertain;
-        int pt_gate = anl_gate_sched_closed_between(s, rec->frame_tc, frag_end_ns[h->port],
-                                                    first_ns, gate_tolerance_ns, &uncertain) ||
-                      !(anl_gate_sched_state(s, first_ns) >> rec->frame_tc & 1);
-        *expected |= (uint64_t)pt_gate << 63;
-        if (uncertain) *compare &= ~(1ULL << 63);
-        else if (pt_gate) gate_stat[5]++;
+        int gate_close = anl_gate_sched_closed_between(s, rec->frame_tc, frag_end_ns[h->port],
+                                                       first_ns, gate_tolerance_ns, &uncertain);
+        int gate_resume = !(anl_gate_sched_state(s, first_ns) >> rec->frame_tc & 1);
+        *expected |= (uint64_t)(gate_close || gate_resume) << 63;
+        if (uncertain) {
+            *compare &= ~(1ULL << 63);
+            pt_gate_count[h->port][2]++;
+        } else {
+            if (gate_close || gate_resume) gate_stat[5]++;
+            pt_gate_count[h->port][0] += gate_close;
+            pt_gate_count[h->port][1] += gate_resume;
+        }
     } else if (rec->resuming) {
         *compare &= ~(1ULL << 63);
+        pt_gate_count[h->port][2]++;
     }
     if (preemptable) {
         frag_end_valid[h->port] = rec->chk == CHK_MCRC;

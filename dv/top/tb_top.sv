@@ -1849,6 +1849,8 @@ module tb_top;
              port_preempt[2], port_preempt[3], port_snap[0], port_snap[1], port_snap[2],
              port_snap[3], max_len, u_mem.accept_percent);
     bring_up($urandom_range(1, 4), $urandom_range(500, 5000));
+    cmp_random_all();
+    gate_random_all(256, 17000, 10000);
     repeat (2000) @(posedge core_clk);
     begin
       real until_fs = $realtime + traffic_ns * 1.0e6;
@@ -1860,6 +1862,7 @@ module tb_top;
       join
     end
     drain();
+    gate_report();
     finish_test(500);
   endtask
 
@@ -1893,6 +1896,8 @@ module tb_top;
     longint slot = ((pcs_next_free(port) + 16 + 7) / 8) * 8;
     send_symbols(port, slot);
   endfunction
+
+  `include "tb_top_gate.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -1930,6 +1935,8 @@ module tb_top;
       "reset_port":   test_reset_port();
       "reset_core":   test_reset_core();
       "random":       test_random();
+      "gate":         test_gate();
+      "gate_change":  test_gate_change();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);
