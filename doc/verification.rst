@@ -28,6 +28,10 @@ host memory              ``dv/top/isl_axi_mem.sv``            AXI4 write slave, 
                                                               error injection on a chosen burst
 testbench                ``dv/top/tb_top.sv``                 register driver, host software, ring reader,
                                                               stimulus and tests
+gate tests               ``dv/top/tb_top_gate.svh``           gate lists, steps, comparators and the gate
+                                                              tests of ``tb_top``
+gate list registers      ``dv/top/tb_gate_regs.svh``          admin list and commit sequences, shared by
+                                                              ``tb_top`` and ``tb_trig``
 reference model          ``dv/model/isl_model.c``             receiver, record and ring model, DPI-C
 analysis model           ``dv/model/isl_anl_model.c``         parser fields, comparators, signature, stream
                                                               keys and hashes, gate list, tracker decisions
@@ -87,6 +91,21 @@ Builder drop markers take the port's next expected records, packer drop markers
 are collected, and at the end every expected record that is neither matched
 nor lost to a reset must lie within a packer marker, and the counts must agree.
 Time-step markers are checked for epoch, instant and offset change.
+
+The model keeps the gate lists of each port in the order they were
+committed. A list takes over at the first monotonic instant whose linear time
+reaches its change time ``E``, so a step moves the swap with it, and the list
+before it runs its last cycle truncated or extended as section 16.3.2 of the
+interface specification gives. GATE_FIRST, GATE_LAST, GATE_CLOSED and GUARD
+are evaluated at the octet times of the record itself, from its time and
+epoch and the octet time rule of the microarchitecture (section 6.2), because
+the gate mirror looks up the times that the receiver stamped. GUARD is
+expected when the class was open at the first octet and its first closed
+octet follows with no step or swap in between. PT_GATE is expected when the
+class of the open frame was closed at some instant between the last octet of
+its previous fragment and the first octet of the continuation, or at that
+first octet. Gate bits are not compared when a transition lies within 0.01 ns
+of a sampled octet, or when the record's time was replaced (UNLOCKED).
 
 The interface specification fixes the time that a counter value stands for
 only to within one core cycle. The model therefore takes the difference between
@@ -166,8 +185,23 @@ Target                     What it checks                                      C
                            compensation of 0.5 to 1,000 ns, maximum length     timestamps
                            1,000 with giants, 20 % errors, BLD_FILTERED
 ``test-top-random``        random traffic, errors, line events, clock          all
-                           offsets, snap, buffer size and backpressure on
+                           offsets, snap, buffer size and backpressure,
+                           random comparators and a random gate list on
+                           every port that takes over under traffic, on
                            three seeds
+``test-top-gate``          line rate with preemption on four ports, random     gate mirror,
+                           lists of up to 1,024 entries with intervals of 64   comparators,
+                           to 6,000 ns, cycles above and below the sum of the  PT_GATE
+                           intervals, base times long past and ahead, random
+                           comparators, a second list on every port committed
+                           under traffic, the tracker's gate counters
+``test-top-gate-change``   a change time inside a 1,518-octet frame on every   R2-2, DR-08
+                           port at once, a commit refused for its lead with
+                           the old list still checked, admin writes refused
+                           while a change is pending, a backward step 500 ns
+                           before a change time and a forward step past it
+                           under line-rate traffic, a port reset while its
+                           list runs
 ``test-top-pcapng``        every template frame captured whole, the ring       capture format
                            converted to pcapng and every frame decoded by
                            tshark, every record's header as a packet comment
@@ -179,12 +213,16 @@ Target                     What it checks                                      C
                            smoke, bufends, timer and closetable, the timer
                            ring decoded by tshark
 ``test-model``             the analysis model against hand-computed cases      environment
-                           (CRC-64 check value, hashes, fragment-count wrap)
+                           (CRC-64 check value, hashes, fragment-count wrap,
+                           truncated and extended last cycles, changes and
+                           steps inside frames, time left cut at a change)
 =========================  ==================================================  ==================
 
 Every frame record's word 2 bits 31:29 and word 3 are compared with the
 analysis model in every top-level test. Records that depend on a preemptable
-context lost to a reset are skipped until the context is known again.
+context lost to a reset are skipped until the context is known again. The gate
+bits are compared with the lists that the test committed, and with every gate
+open where it committed none.
 
 The following table lists the event and trigger tests of ``tb_trig``.
 
@@ -274,6 +312,13 @@ after a core reset                                    may be captured, so they m
 How long an applied word takes to reach the receive   up to 200 ns, so mPackets that start in that time
 domain after its key (an mPacket that starts before   after the key may miss it
 it arrives takes neither word, 5.8)
+Which entry an extended last cycle holds from         the last entry run before ``S + C0``
+``S + C0`` to ``E`` (16.3.2)
+Does a swap or step between the first octet and the   yes, such a close gives GATE_CLOSED without GUARD,
+first closed octet rule GUARD out                     as the microarchitecture's gate outputs state
+Which gaps PT_GATE gathers (17.5)                     every instant strictly between the last octet of
+                                                      the previous fragment and the continuation's first
+                                                      octet, and that first octet
 ====================================================  ====================================================
 
 2.3 Unit testbenches
@@ -452,7 +497,14 @@ Target                        Result  Figures
 ``test-top-stall``            pass    2,656 records dropped by the packer, none by the builders
 ``test-top-clockloss``        pass    one truncated record, BLD_TRUNCATED 1, no other loss
 ``test-top-config``           pass    136 and 175 mPackets filtered as the model counts
-``test-top-random``           pass    seeds 21, 22 and 23, design from a random start state
+``test-top-random``           pass    seeds 21, 22 and 23, design from a random start state, gate
+                                      bits of 566 to 724 records checked
+``test-top-gate``             pass    gate bits of 1,383 records checked, 511 frames in a closed
+                                      gate, 13 closing inside them (GUARD), 141 with PT_GATE, the
+                                      tracker's GATE_CLOSE and GATE_RESUME counts as the model's
+``test-top-gate-change``      pass    gate bits of 3,041 records checked, 12 frames across a step
+                                      or change, four commits refused for their lead and four
+                                      admin writes refused while a change was pending
 ``test-top-pcapng``           pass    154 frames written, 154 decoded by tshark
 ``test-top-closetable``       pass    64 bursts outstanding at most, 105 of 105 buffers closed by
                                       the timer, 2,237 drops all in 3 staging markers
@@ -539,8 +591,8 @@ Formal proofs                          the receive FIFO and the record lane only
                                        sequencers or the capture packer
 Layout, gate-level simulation,         not set up
 equivalence of the synthesized design
-Comparators, gate lists and PT_GATE    checked at unit level and in ``tb_trig``, but no
-in the record checks of ``tb_top``     ``tb_top`` test programs them
+Gate list stop (ENABLE cleared)        checked at unit level only, ``tb_top`` never clears
+                                       ENABLE under traffic
 A core reset alone with events in      checked in the event lane's unit test only
 flight
 =====================================  ==========================================================
