@@ -64,7 +64,7 @@ The following table lists the findings of the first review.
      - State that outlives the lanes is compared across a step
      - serious
      - Lanes and held state use monotonic time, and the packer converts to linear time and the epoch
-     - ``unit/time_base`` and ``top/step`` (steps), ``unit/gate_mirror`` (steps with frames in flight), ``top/gate-change`` (gate bits of every record across a backward and a forward step), ``unit/trigger_seq`` and ``trig/step`` (a backward step between stage events), ``unit/lat_corr`` (a backward step between ingress and egress)
+     - ``unit/time_base`` and ``top/step`` (steps), ``unit/gate_mirror`` (steps with frames in flight), ``top/gate-step`` (gate bits of every record across a backward and a forward step), ``unit/trigger_seq`` and ``trig/step`` (a backward step between stage events), ``unit/lat_corr`` (a backward step between ingress and egress)
    * - DR-09
      - FRER forwarding misses non-adjacent updates and software writes
      - serious
@@ -121,7 +121,7 @@ The following table lists the findings of the second review.
      - Gate state is unknown for microseconds after a step or list change
      - serious
      - Phase, entry and time left are computed before the instant, and late requests are refused
-     - ``unit/gate_mirror`` (a step and a change inside a 1,024-entry cycle, refused when too close), ``unit/time_base`` (step lead), ``top/gate-change`` (a change time inside a frame on every port at once, a backward step 500 ns before a change time and a forward step past it under line-rate traffic, a commit refused for its lead, every record's gate bits checked)
+     - ``unit/gate_mirror`` (a step and a change inside a 1,024-entry cycle, refused when too close), ``unit/time_base`` (step lead), ``top/gate-change`` (a change time inside a frame on every port at once, a commit refused for its lead, every record's gate bits checked), ``top/gate-step`` (a backward step 500 ns before a change time and a forward step past it under line-rate traffic)
    * - R2-3
      - Padding an early-closed buffer to its end loses records at line rate
      - serious

@@ -195,13 +195,14 @@ Target                     What it checks                                      C
                            intervals, base times long past and ahead, random
                            comparators, a second list on every port committed
                            under traffic, the tracker's gate counters
-``test-top-gate-change``   a change time inside a 1,518-octet frame on every   R2-2, DR-08
+``test-top-gate-change``   a change time inside a 1,518-octet frame on every   R2-2
                            port at once, a commit refused for its lead with
                            the old list still checked, admin writes refused
-                           while a change is pending, a backward step 500 ns
-                           before a change time and a forward step past it
-                           under line-rate traffic, a port reset while its
-                           list runs
+                           while a change is pending, an extended last cycle
+                           with traffic in its held entry
+``test-top-gate-step``     a backward step 500 ns before a change time and a   R2-2, DR-08
+                           forward step past it under line-rate traffic, then
+                           a port reset while its list runs
 ``test-top-pcapng``        every template frame captured whole, the ring       capture format
                            converted to pcapng and every frame decoded by
                            tshark, every record's header as a packet comment
@@ -502,9 +503,12 @@ Target                        Result  Figures
 ``test-top-gate``             pass    gate bits of 1,383 records checked, 511 frames in a closed
                                       gate, 13 closing inside them (GUARD), 141 with PT_GATE, the
                                       tracker's GATE_CLOSE and GATE_RESUME counts as the model's
-``test-top-gate-change``      pass    gate bits of 3,041 records checked, 12 frames across a step
-                                      or change, four commits refused for their lead and four
-                                      admin writes refused while a change was pending
+``test-top-gate-change``      pass    gate bits of 2,523 records checked, 8 frames across a change,
+                                      44 in the held entry of an extended last cycle, four commits
+                                      refused for their lead and four admin writes refused while a
+                                      change was pending
+``test-top-gate-step``        pass    gate bits of 1,220 records checked, 7 frames across a step or
+                                      change, two step markers
 ``test-top-pcapng``           pass    154 frames written, 154 decoded by tshark
 ``test-top-closetable``       pass    64 bursts outstanding at most, 105 of 105 buffers closed by
                                       the timer, 2,237 drops all in 3 staging markers

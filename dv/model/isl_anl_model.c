@@ -540,6 +540,16 @@ static int reload_between(const anl_gate_sched_t *s, double from_ns, double to_n
     return 0;
 }
 
+static int in_held_entry(const anl_gate_sched_t *s, double mono_ns)
+{
+    int era = era_at(s, mono_ns);
+    const anl_gate_era_t *r = &s->era[era];
+    double linear_ns = mono_ns + anl_gate_sched_offset(s, mono_ns);
+    return r->list.running && r->followed && era + 1 < s->eras &&
+           linear_ns >= r->last_start_ns + r->list.cycle_ns &&
+           linear_ns < s->era[era + 1].list.anchor_ns;
+}
+
 static int edge_near(const anl_gate_sched_t *s, double t_ns, double tolerance_ns)
 {
     return anl_gate_sched_next_edge(s, t_ns - tolerance_ns) <= t_ns + tolerance_ns;
@@ -688,6 +698,7 @@ void anl_gate_sched_frame(const anl_gate_sched_t *s, int tc, double first_ns, in
     out->last = state >> tc & 1;
     out->guard = out->first && out->closed && !reload_between(s, first_ns, closed_ns);
     out->reloaded = reload_between(s, first_ns, last_ns);
+    out->held = in_held_entry(s, first_ns) || in_held_entry(s, last_ns);
     out->uncertain = edge_near(s, first_ns, tolerance_ns) || edge_near(s, last_ns, tolerance_ns) ||
                      (out->closed && edge_near(s, closed_ns, tolerance_ns));
     for (reading = 0; reading < 4; reading++)

@@ -163,6 +163,7 @@ typedef struct {
     int      cut[4];
     int      running;
     int      reloaded;              /* a step or swap between the first and last octet */
+    int      held;                  /* an end in the held entry of an extended last cycle */
 } anl_gate_result_t;
 
 double   anl_gate_change_time(double base_ns, double change_ns, double cycle_ns);

@@ -432,6 +432,10 @@ static void test_schedule(void)
     anl_gate_sched_commit(&s, &list, 0.0, 0.0, 30050.0, 20000.0, 20100.0);
     expect("extended cycle at 30,050", anl_gate_sched_state(&s, 30050.0), 0x0F);
     expect("held entry at 30,650", anl_gate_sched_state(&s, 30650.0), 0xFF);
+    anl_gate_sched_frame(&s, 0, 30650.0, 64, 0.001, &r);
+    expect("frame in the held entry", r.held, 1);
+    anl_gate_sched_frame(&s, 0, 30500.0, 64, 0.001, &r);
+    expect("frame before the held entry", r.held, 0);
     expect("list C at 31,050", anl_gate_sched_state(&s, 31050.0), 0x00);
     expect_left("held entry, cut at the change", &s, 4, 30650.0, 350, 1);
     expect_left("window reaching the limit", &s, 4, 30200.0, 800, 1);

@@ -191,7 +191,7 @@ static anl_gate_list_t  gate_admin[PORTS];
 static double           frag_end_ns[PORTS];
 static int              frag_end_valid[PORTS];
 static double           gate_tolerance_ns = 0.01;
-static long             gate_stat[8];
+static long             gate_stat[9];
 static long             pt_gate_count[PORTS][3];   /* GATE_CLOSE, GATE_RESUME, either */
 static unsigned char   pframe[PORTS][MAX_SYMBOLS];
 static int             pframe_len[PORTS];
@@ -958,6 +958,7 @@ static void check_gates(const rec_head_t *h, exp_rec_t *rec, uint64_t *expected,
         if (g.first && g.closed) gate_stat[3]++;
         if (g.guard) gate_stat[4]++;
         if (g.reloaded) gate_stat[7]++;
+        if (g.held) gate_stat[8]++;
     }
     if (g.cut[0] && g.cut[3]) gate_stat[6]++;
 
@@ -1625,7 +1626,7 @@ double isl_model_stat(int which)
     case 10: return (double)filtered_count[2];
     case 11: return (double)filtered_count[3];
     case 12: return (double)builder_dropped;
-    case 13: case 14: case 15: case 16: case 17: case 18: case 19: case 20:
+    case 13: case 14: case 15: case 16: case 17: case 18: case 19: case 20: case 21:
         return (double)gate_stat[which - 13];
     default: return 0.0;
     }

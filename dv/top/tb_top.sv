@@ -1937,6 +1937,7 @@ module tb_top;
       "random":       test_random();
       "gate":         test_gate();
       "gate_change":  test_gate_change();
+      "gate_step":    test_gate_step();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

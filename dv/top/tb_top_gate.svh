@@ -28,6 +28,7 @@
   localparam int GSTAT_PT_GATE   = 18;
   localparam int GSTAT_CUT       = 19;
   localparam int GSTAT_RELOADED  = 20;
+  localparam int GSTAT_HELD      = 21;
 
   // ---------------------------------------------------------------------------
   // Time on the design's scale
@@ -241,11 +242,11 @@
   // Result
   // ---------------------------------------------------------------------------
   task automatic gate_report();
-    $display("MEASURE %s: gate bits checked on %0.0f records (%0.0f near an edge), %0.0f closed at the first octet, %0.0f closing inside, %0.0f guard, %0.0f with PT_GATE, %0.0f cut, %0.0f over a step or change",
+    $display("MEASURE %s: gate bits checked on %0.0f records (%0.0f near an edge), %0.0f closed at the first octet, %0.0f closing inside, %0.0f guard, %0.0f with PT_GATE, %0.0f cut, %0.0f over a step or change, %0.0f in a held entry",
              test_name, isl_model_stat(GSTAT_CHECKED), isl_model_stat(GSTAT_UNCERTAIN),
              isl_model_stat(GSTAT_FIRST_OFF), isl_model_stat(GSTAT_CLOSED),
              isl_model_stat(GSTAT_GUARD), isl_model_stat(GSTAT_PT_GATE), isl_model_stat(GSTAT_CUT),
-             isl_model_stat(GSTAT_RELOADED));
+             isl_model_stat(GSTAT_RELOADED), isl_model_stat(GSTAT_HELD));
   endtask
 
   // The tracker's GATE_CLOSE and GATE_RESUME counters against the checked
@@ -313,8 +314,39 @@
     if (mono_ns > mono_now_ns()) traffic_all(mono_ns - mono_now_ns(), 4'b1111);
   endtask
 
-  // Changes inside frames, with steps, refusals, admin writes while a change
-  // is pending and a port reset, every record's gate bits checked
+  // Fixed lists: class 0 closed in A for 300 ns of 2,000, every class closed
+  // in B for 500 ns and in E for 300 ns
+  int          gates_a[] = '{8'hFF, 8'hFE, 8'hFF, 8'h7F};
+  int unsigned ivl_a[]   = '{700, 300, 600, 400};
+  int          gates_b[] = '{8'h00, 8'hFF};
+  int unsigned ivl_b[]   = '{500, 1500};
+  int          gates_e[] = '{8'h00, 8'hFF};
+  int unsigned ivl_e[]   = '{300, 1700};
+
+  task automatic gate_change_setup();
+    default_clocks();
+    port_preempt = '{1, 1, 1, 1};
+    preempt_percent = 30;
+    bring_up();
+    cmp_random_all();
+    wait_locked(60000.0);
+  endtask
+
+  // List on every port from the change time T, base and cycle as given
+  task automatic gate_fixed_all(int gates[], int unsigned interval[], longint base,
+                                int unsigned extension, longint change);
+    bit accepted;
+    for (int p = 0; p < PORTS; p++) begin
+      gate_list_t list;
+      gate_fixed_list(list, 2000, gates, interval, base);
+      list.extension = extension;
+      gate_write(p, list);
+      gate_commit(p, list, change, 1'b1, accepted);
+    end
+  endtask
+
+  // Changes inside frames, refusals, admin writes while a change is pending
+  // and an extended last cycle, every record's gate bits checked
   task automatic test_gate_change();
     gate_list_t lists[PORTS];
     gate_list_t list;
@@ -322,31 +354,14 @@
     int unsigned value;
     real e_mono;
     longint change;
-    int gates_a[] = '{8'hFF, 8'hFE, 8'hFF, 8'h7F};
-    int unsigned ivl_a[] = '{700, 300, 600, 400};
-    int gates_b[] = '{8'h00, 8'hFF};
-    int unsigned ivl_b[] = '{500, 1500};
-    default_clocks();
-    port_preempt = '{1, 1, 1, 1};
-    preempt_percent = 30;
-    bring_up();
-    cmp_random_all();
-    wait_locked(60000.0);
+    gate_change_setup();
 
     // List A on every port, then list B whose change time falls inside a
     // 1,518-octet frame on every port at once
-    for (int p = 0; p < PORTS; p++) begin
-      gate_fixed_list(lists[p], 2000, gates_a, ivl_a, 0);
-      gate_write(p, lists[p]);
-      gate_commit(p, lists[p], gate_change_ahead(20000), 1'b1, accepted);
-    end
+    gate_fixed_all(gates_a, ivl_a, 0, 0, gate_change_ahead(20000));
     gate_wait_swaps();
     change = (gate_change_ahead(30000) / 2000) * 2000 + 700;
-    for (int p = 0; p < PORTS; p++) begin
-      gate_fixed_list(list, 2000, gates_b, ivl_b, change);
-      gate_write(p, list);
-      gate_commit(p, list, change, 1'b1, accepted);
-    end
+    gate_fixed_all(gates_b, ivl_b, change, 0, change);
     e_mono = real'(change - gate_offset_ns);
     traffic_until(e_mono - 6000.0);
     frames_across(e_mono, 200.0, 1518);
@@ -389,14 +404,31 @@
     traffic_all(20000.0, 4'b1111);
     gate_wait_swaps();
 
-    // A backward step 500 ns before the next change time, then a forward
-    // step that jumps past it, with frames in flight
+    // An extended last cycle: list E with an extension of 1,500 ns, then a
+    // change 1,000 ns into its cycle, which holds entry 1 from S + 2,000 to E
+    gate_fixed_all(gates_e, ivl_e, 0, 1500, gate_change_ahead(20000));
+    gate_wait_swaps();
+    gate_fixed_all(gates_a, ivl_a, 1000, 0, gate_change_ahead(20000));
+    traffic_all(23000.0, 4'b1111);
+    gate_wait_swaps();
+    drain();
+    gate_report();
+    check(isl_model_stat(GSTAT_RELOADED) >= PORTS, $sformatf(
+          "%0.0f records span a change, fewer than the ports", isl_model_stat(GSTAT_RELOADED)));
+    check(isl_model_stat(GSTAT_CUT) > 0, "no time left cut at a change");
+    check(isl_model_stat(GSTAT_HELD) > 0, "no frame in the held entry of an extended cycle");
+    finish_test(2000);
+  endtask
+
+  // A backward step 500 ns before a change time and a forward step past it
+  // under traffic, then a port reset alone while its list runs
+  task automatic test_gate_step();
+    longint change;
+    gate_change_setup();
+    gate_fixed_all(gates_e, ivl_e, 0, 0, gate_change_ahead(20000));
+    gate_wait_swaps();
     change = gate_change_ahead(24000);
-    for (int p = 0; p < PORTS; p++) begin
-      gate_fixed_list(lists[p], 2000, gates_a, ivl_a, 0);
-      gate_write(p, lists[p]);
-      gate_commit(p, lists[p], change, 1'b1, accepted);
-    end
+    gate_fixed_all(gates_a, ivl_a, 0, 0, change);
     change = longint'(isl_model_gate_change_time(0.0, real'(change), 2000.0));
     fork
       traffic_all(26000.0, 4'b1111);
@@ -407,9 +439,8 @@
         wait_step_done();
       end
     join
-    for (int p = 0; p < PORTS; p++) gate_wait_swap(p);
+    gate_wait_swaps();
 
-    // A port reset alone while its list runs
     fork
       traffic_all(12000.0, 4'b1111);
       begin
@@ -420,6 +451,7 @@
     join
     drain();
     gate_report();
+    check(isl_model_stat(6) == 2, $sformatf("%0.0f step markers", isl_model_stat(6)));
     check(isl_model_stat(GSTAT_RELOADED) >= PORTS, $sformatf(
           "%0.0f records span a change or step, fewer than the ports", isl_model_stat(GSTAT_RELOADED)));
     check(isl_model_stat(GSTAT_CUT) > 0, "no time left cut at a change or step");

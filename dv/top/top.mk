@@ -23,6 +23,7 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-reset-port test-top-reset-core test-top-bigrec test-top-lines \
              test-top-stall test-top-clockloss test-top-config test-top-random \
              test-top-pcapng test-top-closetable test-top-gate test-top-gate-change \
+             test-top-gate-step \
              test-top-verilator test-model
 
 .PHONY: $(TOP_TESTS) test-top
@@ -105,6 +106,9 @@ test-top-gate:
 
 test-top-gate-change:
 	$(call top_run,gate_change,26,)
+
+test-top-gate-step:
+	$(call top_run,gate_step,27,)
 
 test-top-pcapng:
 	$(call top_run,pcap,14,)
