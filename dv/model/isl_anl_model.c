@@ -5,6 +5,7 @@
 #include "isl_anl_model.h"
 
 #include <math.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -428,7 +429,10 @@ void anl_gate_sched_commit(anl_gate_sched_t *s, const anl_gate_list_t *list, dou
     anl_gate_era_t *prev = &s->era[s->eras - 1];
     anl_gate_era_t *next;
     double e_ns = anl_gate_change_time(base_ns, change_ns, list->cycle_ns);
-    if (s->eras == ANL_GATE_ERAS) return;
+    if (s->eras == ANL_GATE_ERAS) {
+        fprintf(stderr, "analysis model: more than %d gate lists on a port\n", ANL_GATE_ERAS);
+        abort();
+    }
     next = &s->era[s->eras++];
     next->list = *list;
     next->list.running = 1;
@@ -452,7 +456,10 @@ void anl_gate_sched_commit(anl_gate_sched_t *s, const anl_gate_list_t *list, dou
 void anl_gate_sched_step(anl_gate_sched_t *s, double instant_ns, double offset_ns,
                          double request_ns)
 {
-    if (s->steps == ANL_GATE_STEPS) return;
+    if (s->steps == ANL_GATE_STEPS) {
+        fprintf(stderr, "analysis model: more than %d steps\n", ANL_GATE_STEPS);
+        abort();
+    }
     s->step_ns[s->steps] = instant_ns;
     s->step_offset_ns[s->steps] = offset_ns;
     s->step_request_ns[s->steps] = request_ns;
