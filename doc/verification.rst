@@ -196,8 +196,9 @@ Target                     What it checks                                      C
                            comparators, a second list on every port committed
                            under traffic, the tracker's gate counters
 ``test-top-gate-change``   a change time inside a 1,518-octet frame on every   R2-2
-                           port at once, a commit refused for its lead with
-                           the old list still checked, admin writes refused
+                           port at once, the operational list registers, a
+                           commit refused for its lead with the old list
+                           still checked, admin writes refused
                            while a change is pending, an extended last cycle
                            with traffic in its held entry
 ``test-top-gate-step``     a backward step 500 ns before a change time and a   R2-2, DR-08

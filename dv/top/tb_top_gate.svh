@@ -181,6 +181,34 @@
           $sformatf("port %0d: list not running after its change, STATUS %h", port, value));
   endtask
 
+  // Operational list registers against the list that took over at E
+  task automatic gate_check_oper(int port, gate_list_t list, longint e_ns);
+    int unsigned value;
+    int unsigned high;
+    reg_read(gm_addr(port, `SW_ISL_GM_OPER_LEN), value);
+    check(value == list.entries, $sformatf("port %0d: OPER_LEN %0d, committed %0d", port, value,
+                                           list.entries));
+    reg_read(gm_addr(port, `SW_ISL_GM_OPER_CYCLE), value);
+    check(value == list.cycle, $sformatf("port %0d: OPER_CYCLE %0d, committed %0d", port, value,
+                                         list.cycle));
+    reg_read(gm_addr(port, `SW_ISL_GM_OPER_EXT), value);
+    check(value == list.extension, $sformatf("port %0d: OPER_EXT %0d, committed %0d", port, value,
+                                             list.extension));
+    reg_read(gm_addr(port, `SW_ISL_GM_OPER_BASE_LO), value);
+    reg_read(gm_addr(port, `SW_ISL_GM_OPER_BASE_HI), high);
+    check({high, value} == e_ns, $sformatf("port %0d: OPER_BASE %0d ns, change time %0d ns", port,
+                                           {high, value}, e_ns));
+    for (int k = 0; k < list.entries; k++) begin
+      int unsigned gates;
+      reg_write(gm_addr(port, `SW_ISL_GM_INDEX), k | `SW_ISL_GM_INDEX_OPER);
+      reg_read(gm_addr(port, `SW_ISL_GM_GATES), gates);
+      reg_read(gm_addr(port, `SW_ISL_GM_INTERVAL), value);
+      check(gates == list.gates[k] && value == list.interval[k],
+            $sformatf("port %0d: operational entry %0d reads %h and %0d ns, committed %h and %0d ns",
+                      port, k, gates, value, list.gates[k], list.interval[k]));
+    end
+  endtask
+
   // Random list on every port with its change time E between lead_ns and
   // lead_ns + span_ns ahead; one port takes a long list
   task automatic gate_random_all(int max_entries, int unsigned lead_ns, int unsigned span_ns);
@@ -375,6 +403,10 @@
       gate_commit(p, list, gate_change_ahead(6000), 1'b0, accepted);
     end
     traffic_all(8000.0, 4'b1111);
+    for (int p = 0; p < PORTS; p++) begin
+      gate_fixed_list(list, 2000, gates_b, ivl_b, change);
+      gate_check_oper(p, list, change);
+    end
 
     // Admin writes while a change is pending are refused and leave the list
     for (int p = 0; p < PORTS; p++) begin
