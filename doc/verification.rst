@@ -502,10 +502,11 @@ Target                        Result  Figures
 ``test-top-random``           pass    seeds 21, 22 and 23, design from a random start state, gate
                                       bits of 566 to 724 records checked
 ``test-top-gate``             pass    gate bits of 1,383 records checked, 511 frames in a closed
-                                      gate, 13 closing inside them (GUARD), 141 with PT_GATE, the
-                                      tracker's GATE_CLOSE and GATE_RESUME counts as the model's
-``test-top-gate-change``      pass    gate bits of 2,523 records checked, 8 frames across a change,
-                                      44 in the held entry of an extended last cycle, four commits
+                                      gate, 13 closing inside them (GUARD), 141 with PT_GATE, 24 in
+                                      a held entry, the tracker's GATE_CLOSE and GATE_RESUME counts
+                                      as the model's
+``test-top-gate-change``      pass    gate bits of 2,523 records checked, 7 frames across a change,
+                                      42 in the held entry of an extended last cycle, four commits
                                       refused for their lead and four admin writes refused while a
                                       change was pending
 ``test-top-gate-step``        pass    gate bits of 1,220 records checked, 7 frames across a step or
