@@ -499,8 +499,10 @@ Target                        Result  Figures
 ``test-top-stall``            pass    2,656 records dropped by the packer, none by the builders
 ``test-top-clockloss``        pass    one truncated record, BLD_TRUNCATED 1, no other loss
 ``test-top-config``           pass    136 and 175 mPackets filtered as the model counts
-``test-top-random``           pass    seeds 21, 22 and 23, design from a random start state, gate
-                                      bits of 566 to 724 records checked
+``test-top-random``           fail    seeds 21, 22 and 23, design from a random start state, gate
+                                      bits of 566 to 724 records checked and every record as the
+                                      model; seeds 21 and 22 stop at the receive FIFO checker's
+                                      word order assertion during the reset from the random state
 ``test-top-gate``             pass    gate bits of 1,383 records checked, 511 frames in a closed
                                       gate, 13 closing inside them (GUARD), 141 with PT_GATE, 24 in
                                       a held entry, the tracker's GATE_CLOSE and GATE_RESUME counts
