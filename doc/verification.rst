@@ -564,6 +564,9 @@ Test                       Issue
 ``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
                            takes up to 8 cycles there, so the decision comes up to
                            106 ns after the deciding octet
+``test-top-random``        seeds 21 and 22 stop at the receive FIFO checker's word order
+                           assertion during the reset from a random start state, not yet
+                           listed in ``dv/known_issues.txt``
 =========================  ================================================================
 
 3.2 Verilator and random start state
