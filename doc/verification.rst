@@ -107,6 +107,15 @@ its previous fragment and the first octet of the continuation, or at that
 first octet. Gate bits are not compared when a transition lies within 0.01 ns
 of a sampled octet, or when the record's time was replaced (UNLOCKED).
 
+The time left code (LEFT_EXP and LEFT_MAN in word 0) is compared on every
+frame record whose gate bits are compared. The model takes the close distance
+of the steady run of cycles and the limits of a step or change pending for the
+first octet (16.5.1), and codes the result as section 6.3.1 gives. Whether a
+step or change is pending at the START entry is fixed by the test's timing
+except in the first 2,000 ns after a step request, within 100 ns of the step
+instant and from the COMMIT write until PENDING has been read, and there
+either reading is accepted. A truncated record must carry code 0.
+
 The interface specification fixes the time that a counter value stands for
 only to within one core cycle. The model therefore takes the difference between
 the first locked record and its exact first-octet time as a constant and holds
@@ -194,7 +203,8 @@ Target                     What it checks                                      C
                            to 6,000 ns, cycles above and below the sum of the  PT_GATE
                            intervals, base times long past and ahead, random
                            comparators, a second list on every port committed
-                           under traffic, the tracker's gate counters
+                           under traffic, the tracker's gate counters, the
+                           time left code of every record
 ``test-top-gate-change``   a change time inside a 1,518-octet frame on every   R2-2
                            port at once, the operational list registers, a
                            commit refused for its lead with the old list
@@ -217,11 +227,12 @@ Target                     What it checks                                      C
 ``test-model``             the analysis model against hand-computed cases      environment
                            (CRC-64 check value, hashes, fragment-count wrap,
                            truncated and extended last cycles, changes and
-                           steps inside frames, time left cut at a change)
+                           steps inside frames, time left cut at a change,
+                           time left codes)
 =========================  ==================================================  ==================
 
-Every frame record's word 2 bits 31:29 and word 3 are compared with the
-analysis model in every top-level test. Records that depend on a preemptable
+Every frame record's word 2 bits 31:29, word 3 and time left code are compared
+with the analysis model in every top-level test. Records that depend on a preemptable
 context lost to a reset are skipped until the context is known again. The gate
 bits are compared with the lists that the test committed, and with every gate
 open where it committed none.
@@ -321,6 +332,8 @@ first closed octet rule GUARD out                     as the microarchitecture's
 Which gaps PT_GATE gathers (17.5)                     every instant strictly between the last octet of
                                                       the previous fragment and the continuation's first
                                                       octet, and that first octet
+How long after a step request ``step_pending`` may    up to 2,000 ns, and either reading is accepted in
+still be low (16.5.1)                                 that time
 ====================================================  ====================================================
 
 2.3 Unit testbenches

@@ -366,6 +366,18 @@ double anl_octet_time(double first_ns, int octet)
     return first_ns + ((double)(octet >> 3) * ANL_WORD_UNITS + lane_units[octet & 7]) / 65536.0;
 }
 
+/* Record code of the time left, LEFT_EXP in bits 5:2 and LEFT_MAN in bits
+   1:0, rounded down and saturating */
+unsigned anl_left_code(unsigned left_ns)
+{
+    unsigned units = left_ns / 8;
+    int lead = 0;
+    if (left_ns >= 917504u) return 15u << 2 | 3u;
+    if (units < 4) return units;
+    while (units >> (lead + 1)) lead++;
+    return (unsigned)(lead - 1) << 2 | (units >> (lead - 2) & 3u);
+}
+
 /* First cycle start of the new list at or after the change time */
 double anl_gate_change_time(double base_ns, double change_ns, double cycle_ns)
 {

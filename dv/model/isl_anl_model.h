@@ -179,6 +179,7 @@ double   anl_gate_sched_next_edge(const anl_gate_sched_t *s, double mono_ns);
 int      anl_gate_sched_closed_between(const anl_gate_sched_t *s, int tc, double from_ns,
                                        double to_ns, double tolerance_ns, int *uncertain);
 double   anl_octet_time(double first_ns, int octet);
+unsigned anl_left_code(unsigned left_ns);
 void     anl_gate_sched_frame(const anl_gate_sched_t *s, int tc, double first_ns, int octets,
                               double tolerance_ns, anl_gate_result_t *out);
 

@@ -376,6 +376,14 @@ static void test_schedule(void)
     anl_gate_result_t r;
     int uncertain;
 
+    expect("code of 7 ns", anl_left_code(7), 0);
+    expect("code of 8 ns", anl_left_code(8), 1);
+    expect("code of 31 ns", anl_left_code(31), 3);
+    expect("code of 32 ns", anl_left_code(32), 1u << 2);
+    expect("code of 47 ns", anl_left_code(47), 1u << 2 | 1u);
+    expect("code of 917,503 ns", anl_left_code(917503), 15u << 2 | 2u);
+    expect("code of 917,504 ns", anl_left_code(917504), 15u << 2 | 3u);
+    expect("code of never", anl_left_code(ANL_LEFT_NEVER), 15u << 2 | 3u);
     expect("change time, base ahead", (unsigned)anl_gate_change_time(5000.0, 100.0, 300.0), 5000);
     expect("change time on a cycle start", (unsigned)anl_gate_change_time(100.0, 1000.0, 300.0),
            1000);

@@ -191,6 +191,8 @@ static anl_gate_list_t  gate_admin[PORTS];
 static double           frag_end_ns[PORTS];
 static int              frag_end_valid[PORTS];
 static double           gate_tolerance_ns = 0.01;
+static unsigned         left_code[4];
+static int              left_known;
 static long             gate_stat[9];
 static long             pt_gate_count[PORTS][3];   /* GATE_CLOSE, GATE_RESUME, either */
 static unsigned char   pframe[PORTS][MAX_SYMBOLS];
@@ -945,6 +947,7 @@ static void check_gates(const rec_head_t *h, exp_rec_t *rec, uint64_t *expected,
     anl_gate_result_t g;
     double first_ns = rec->seen_ns;
     int preemptable = rec->kind == KIND_START || rec->kind == KIND_CONT;
+    int i;
 
     anl_gate_sched_frame(s, rec->tc, first_ns, rec->wirelen, gate_tolerance_ns, &g);
     *expected |= (uint64_t)g.first << 59 | (uint64_t)g.last << 60 | (uint64_t)g.closed << 61 |
@@ -961,6 +964,8 @@ static void check_gates(const rec_head_t *h, exp_rec_t *rec, uint64_t *expected,
         if (g.held) gate_stat[8]++;
     }
     if (g.cut[0] && g.cut[3]) gate_stat[6]++;
+    for (i = 0; i < 4; i++) left_code[i] = anl_left_code(g.left[i]);
+    left_known = 1;
 
     /* Gates of the frame's class during the preemption */
     if (rec->resuming && frag_end_valid[h->port]) {
@@ -995,6 +1000,7 @@ static void check_analysis(const rec_head_t *h, exp_rec_t *rec, int trunc_seen)
     uint64_t expected = rec->w3;
     uint64_t compare = ~0ULL;
 
+    left_known = 0;
     if (trunc_seen) {
         expect_eq("analysis bits of word 2 in a truncated record", FIELD(w2, 31, 29), 0, rec);
         expect_eq("word 3 of a truncated record", (long long)w3, 0, rec);
@@ -1022,6 +1028,25 @@ static void check_analysis(const rec_head_t *h, exp_rec_t *rec, int trunc_seen)
         fail("port %d record at %.3f ns: word 3 is %016llx, expected %016llx (differing bits "
              "%016llx)", rec->port, rec->seen_ns, (unsigned long long)w3,
              (unsigned long long)expected, (unsigned long long)((w3 ^ expected) & compare));
+}
+
+/* Time left in LEFT_EXP (the SOURCE bits) and LEFT_MAN of word 0, which are
+   0 in a truncated record. A pending step or change near its request may
+   be seen either way. */
+static void check_left(const rec_head_t *h, const exp_rec_t *rec, int trunc_seen)
+{
+    unsigned code = (unsigned)h->source << 2 | (unsigned)FIELD(record_word[0], 47, 46);
+    int i;
+    if (trunc_seen) {
+        expect_eq("time left of a truncated record", code, 0, rec);
+        return;
+    }
+    if (!left_known) return;
+    checks++;
+    for (i = 0; i < 4; i++)
+        if (code == left_code[i]) return;
+    fail("port %d record at %.3f ns: time left code %u.%u, expected %u.%u (class %d)", rec->port,
+         rec->seen_ns, code >> 2, code & 3, left_code[0] >> 2, left_code[0] & 3, rec->tc);
 }
 
 static void check_frame_fields(const rec_head_t *h, exp_rec_t *rec)
@@ -1057,6 +1082,7 @@ static void check_frame_fields(const rec_head_t *h, exp_rec_t *rec)
     }
     expect_eq("record length", h->len, HDR_OCTETS + ((h->caplen + 7) & ~7), rec);
     check_analysis(h, rec, trunc_seen);
+    check_left(h, rec, trunc_seen);
 
     checks++;
     for (i = 0; i < caplen && HDR_OCTETS + i < record_words * 8; i++)
