@@ -195,16 +195,17 @@ Target                     What it checks                                      C
                            1,000 with giants, 20 % errors, BLD_FILTERED
 ``test-top-random``        random traffic, errors, line events, clock          all
                            offsets, snap, buffer size and backpressure,
-                           random comparators and a random gate list on
-                           every port that takes over under traffic, on
-                           three seeds
+                           random comparators, class maps and IP
+                           EtherTypes, and a random gate list on every port
+                           that takes over under traffic, on three seeds
 ``test-top-gate``          line rate with preemption on four ports, random     gate mirror,
                            lists of up to 1,024 entries with intervals of 64   comparators,
                            to 6,000 ns, cycles above and below the sum of the  PT_GATE
                            intervals, base times long past and ahead, random
-                           comparators, a second list on every port committed
-                           under traffic, the tracker's gate counters, the
-                           time left code of every record
+                           comparators, class maps and IP EtherTypes (moved,
+                           swapped and shared), a second list on every port
+                           committed under traffic, the tracker's gate
+                           counters, the time left code of every record
 ``test-top-gate-change``   a change time inside a 1,518-octet frame on every   R2-2
                            port at once, the operational list registers, a
                            commit refused for its lead with the old list

@@ -453,6 +453,13 @@ int isl_model_pt_gate_count(int port, int which)
     return (int)pt_gate_count[port][which];
 }
 
+/* IPv4 and IPv6 EtherTypes of a port's parser, as the IP_TYPES register */
+void isl_model_parse_ip_types(int port, int value)
+{
+    parse_cfg[port].ipv4_type = (unsigned)value & 0xFFFF;
+    parse_cfg[port].ipv6_type = (unsigned)value >> 16 & 0xFFFF;
+}
+
 /* PCP map and default class of a port's parser, as the CLASS register */
 void isl_model_parse_class(int port, int value)
 {

@@ -40,6 +40,7 @@ void     isl_model_gate_step(double instant_ns, double offset_ns, double request
 double   isl_model_gate_change_time(double base_ns, double change_ns, double cycle_ns);
 int      isl_model_pt_gate_count(int port, int which);
 void     isl_model_parse_class(int port, int value);
+void     isl_model_parse_ip_types(int port, int value);
 void     isl_model_parse_cmp(int port, int index, int enable, int anchor, int offset, int mask,
                              int value);
 

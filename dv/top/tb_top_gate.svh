@@ -14,6 +14,7 @@
                                                           real cycle_ns);
   import "DPI-C" function int isl_model_pt_gate_count(int port, int which);
   import "DPI-C" function void isl_model_parse_class(int port, int value);
+  import "DPI-C" function void isl_model_parse_ip_types(int port, int value);
   import "DPI-C" function void isl_model_parse_cmp(int port, int index, int enable, int anchor,
                                                    int offset, int mask, int value);
 
@@ -235,13 +236,20 @@
   // ---------------------------------------------------------------------------
   // Comparators
   // ---------------------------------------------------------------------------
-  // Random settings and class map on every port, most comparator values
-  // taken from template headers so that some match; applied before traffic
+  // Random settings, class map and IP EtherTypes on every port, most
+  // comparator values taken from template headers so that some match;
+  // applied before traffic. Moved, swapped and shared IP EtherTypes leave
+  // the templates' IP headers unrecognized, or only their IPv6 ones.
   task automatic cmp_random_all();
+    int unsigned ip_types[4] = '{`SW_ISL_PARSE_IP_TYPES_RESET, 32'h88B6_88B5, 32'h0800_86DD,
+                                 32'h86DD_86DD};
     for (int p = 0; p < PORTS; p++) begin
       int unsigned class_map = $urandom & 32'h07FF_FFFF;
+      int unsigned types = ip_types[$urandom_range(0, 5) < 3 ? 0 : $urandom_range(1, 3)];
       reg_write(`SW_ISL_PARSE_PORT(p) + `SW_ISL_PARSE_CLASS, class_map);
+      reg_write(`SW_ISL_PARSE_PORT(p) + `SW_ISL_PARSE_IP_TYPES, types);
       isl_model_parse_class(p, int'(class_map));
+      isl_model_parse_ip_types(p, int'(types));
     end
     for (int p = 0; p < PORTS; p++)
       for (int i = 0; i < `SW_ISL_PARSE_CMPS; i++) begin
