@@ -514,19 +514,22 @@ Target                        Result  Figures
 ``test-top-clockloss``        pass    one truncated record, BLD_TRUNCATED 1, no other loss
 ``test-top-config``           pass    136 and 175 mPackets filtered as the model counts
 ``test-top-random``           fail    seeds 21, 22 and 23, design from a random start state, gate
-                                      bits of 566 to 724 records checked and every record as the
-                                      model; seeds 21 and 22 stop at the receive FIFO checker's
-                                      word order assertion during the reset from the random state
-``test-top-gate``             pass    gate bits of 1,383 records checked, 511 frames in a closed
-                                      gate, 13 closing inside them (GUARD), 141 with PT_GATE, 24 in
-                                      a held entry, the tracker's GATE_CLOSE and GATE_RESUME counts
-                                      as the model's
-``test-top-gate-change``      pass    gate bits of 2,523 records checked, 7 frames across a change,
-                                      42 in the held entry of an extended last cycle, four commits
+                                      bits and time left code of 566 to 724 records checked and
+                                      every record as the model; seeds 21 and 22 stop at the
+                                      receive FIFO checker's word order assertion during the reset
+                                      from the random state
+``test-top-gate``             pass    gate bits and time left code of 1,386 records checked (37
+                                      distinct codes), 480 frames in a closed gate, 21 closing
+                                      inside them (GUARD), 141 with PT_GATE, 106 in a held entry,
+                                      the tracker's GATE_CLOSE and GATE_RESUME counts as the
+                                      model's
+``test-top-gate-change``      pass    gate bits and time left code of 2,528 records checked, 8
+                                      frames across a change, 636 time left values cut at a change,
+                                      32 in the held entry of an extended last cycle, four commits
                                       refused for their lead and four admin writes refused while a
                                       change was pending
-``test-top-gate-step``        pass    gate bits of 1,220 records checked, 7 frames across a step or
-                                      change, two step markers
+``test-top-gate-step``        pass    gate bits and time left code of 1,215 records checked, 8
+                                      frames across a step or change, two step markers
 ``test-top-pcapng``           pass    154 frames written, 154 decoded by tshark
 ``test-top-closetable``       pass    64 bursts outstanding at most, 105 of 105 buffers closed by
                                       the timer, 2,237 drops all in 3 staging markers
