@@ -513,11 +513,8 @@ Target                        Result  Figures
 ``test-top-stall``            pass    2,656 records dropped by the packer, none by the builders
 ``test-top-clockloss``        pass    one truncated record, BLD_TRUNCATED 1, no other loss
 ``test-top-config``           pass    136 and 175 mPackets filtered as the model counts
-``test-top-random``           fail    seeds 21, 22 and 23, design from a random start state, gate
-                                      bits and time left code of 566 to 724 records checked and
-                                      every record as the model; seeds 21 and 22 stop at the
-                                      receive FIFO checker's word order assertion during the reset
-                                      from the random state
+``test-top-random``           pass    seeds 21, 22 and 23, design from a random start state, gate
+                                      bits and time left code of 435 to 677 records checked
 ``test-top-gate``             pass    gate bits and time left code of 1,386 records checked (37
                                       distinct codes), 480 frames in a closed gate, 21 closing
                                       inside them (GUARD), 141 with PT_GATE, 106 in a held entry,
@@ -581,9 +578,6 @@ Test                       Issue
 ``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
                            takes up to 8 cycles there, so the decision comes up to
                            106 ns after the deciding octet
-``test-top-random``        seeds 21 and 22 stop at the receive FIFO checker's word order
-                           assertion during the reset from a random start state, not yet
-                           listed in ``dv/known_issues.txt``
 =========================  ================================================================
 
 3.2 Verilator and random start state
