@@ -33,6 +33,8 @@ module isl_rx_port (
   localparam CTRL_W = `ISL_RXE_W - `ISL_RXD_W - TYPE_W;
   localparam KEY_LOW_W = 24;
   localparam [CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
+  localparam [CRC_W-1:0] CRC_ZERO = 32'h00000000;
+  localparam [`ISL_RXD_W-1:0] DATA_ZERO = {`ISL_RXD_W{1'b0}};
   localparam [CRC_W-1:0] MCRC_MASK = 32'h0000FFFF;
   localparam [`ISL_LEN_W-1:0] CHECK_OCTETS = 14'd4;
 
@@ -381,15 +383,44 @@ module isl_rx_port (
   // -------------------------------------------------------------------------
   // Hold stage: CRC step
   // -------------------------------------------------------------------------
-  wire [CRC_W-1:0] crc_base = check_is_start ? (resume ? frame_crc_reg : CRC_INIT) : check_crc_reg;
-  wire [CRC_W-1:0] crc_next;
+  // The step is linear, so the data and each possible base run through
+  // their own XOR trees. The base is chosen by the adoption and fragment
+  // checks late in the cycle, and then meets only the final XOR.
+  wire [CRC_W-1:0] crc_of_data;
+  wire [CRC_W-1:0] crc_of_frame;
+  wire [CRC_W-1:0] crc_of_init;
+  wire [CRC_W-1:0] crc_of_check;
 
-  isl_crc32_x64 u_crc (
-      .crc_in (crc_base),
+  isl_crc32_x64 u_crc_data (
+      .crc_in (CRC_ZERO),
       .data   (hold_data_reg),
       .count  (crc_count),
-      .crc_out(crc_next)
+      .crc_out(crc_of_data)
   );
+
+  isl_crc32_x64 u_crc_frame (
+      .crc_in (frame_crc_reg),
+      .data   (DATA_ZERO),
+      .count  (crc_count),
+      .crc_out(crc_of_frame)
+  );
+
+  isl_crc32_x64 u_crc_init (
+      .crc_in (CRC_INIT),
+      .data   (DATA_ZERO),
+      .count  (crc_count),
+      .crc_out(crc_of_init)
+  );
+
+  isl_crc32_x64 u_crc_check (
+      .crc_in (check_crc_reg),
+      .data   (DATA_ZERO),
+      .count  (crc_count),
+      .crc_out(crc_of_check)
+  );
+
+  wire [CRC_W-1:0] crc_of_base = check_is_start ? (resume ? crc_of_frame : crc_of_init) : crc_of_check;
+  wire [CRC_W-1:0] crc_next = crc_of_data ^ crc_of_base;
 
   // -------------------------------------------------------------------------
   // Hold stage: latency compensation and key compare
