@@ -223,8 +223,8 @@ Target                     What it checks                                      C
                            close table fills, every staging drop accounted     load
                            to its marker
 ``test-top-verilator``     the testbench built with Verilator and run on       second simulator
-                           smoke, bufends, timer and closetable, the timer
-                           ring decoded by tshark
+                           smoke, bufends, timer, closetable and config, the
+                           timer ring decoded by tshark
 ``test-model``             the analysis model against hand-computed cases      environment
                            (CRC-64 check value, hashes, fragment-count wrap,
                            truncated and extended last cycles, changes and
@@ -530,7 +530,7 @@ Target                        Result  Figures
 ``test-top-pcapng``           pass    154 frames written, 154 decoded by tshark
 ``test-top-closetable``       pass    64 bursts outstanding at most, 105 of 105 buffers closed by
                                       the timer, 2,237 drops all in 3 staging markers
-``test-top-verilator``        pass    smoke, bufends, timer and closetable under Verilator
+``test-top-verilator``        pass    smoke, bufends, timer, closetable and config under Verilator
 ``test-trig-ontime``          pass    80 edges, each in its exact cycle
 ``test-trig-latency``         pass    worst decision 88.5 ns in every class; a gate closed at the
                                       first data octet is timed with its DATA entry's other decisions
@@ -588,11 +588,17 @@ The top-level testbench also builds under Verilator with ``--binary --timing``
 Verilator copied every task and function body into each place it is called,
 and the testbench's helpers call each other in layers. With inlining turned
 off and the generated code split into smaller functions the build takes about
-two minutes on two cores, and ``make test`` runs smoke, bufends, timer and
-closetable under it. Under Verilator the config test stops at 282.88 ns on the
-bound assertion ``a_lag_never_rises`` of the register checker, which the other
-simulator does not report. It is not in the Verilator run and is not yet
-explained.
+two minutes on two cores, and ``make test`` runs smoke, bufends, timer,
+closetable and config under it.
+
+The config test had stopped under Verilator at 282.88 ns on the register
+checker's ``a_lag_never_rises``, in the cycle after an apply that raises port
+1's LATCOMP. The lag had not risen outside the apply. The property read
+``$past`` of a wire declared inside the checker's per-port generate loop, and
+Verilator 5.052 gave that ``$past`` the history of port 0's wire, which a
+small module with the same loop shows as well. The two lag properties now
+compare against last cycle's lag held in flops of the loop, and both
+simulators agree.
 
 The random start state of the design comes from the simulator option that
 ``SIM_RANDOM_INIT`` in ``tools/tools.mk`` passes. The random test, the

@@ -238,18 +238,25 @@ module isl_regs_checker (
             wire [31:0] lag = cfg_latcomp[p*32+:32];
             wire [31:0] applied = word[`ISL_PCFG_LATCOMP];
 
+            // Last cycle's lag is held in flops here rather than read through
+            // $past, because Verilator gives $past of a wire declared in a
+            // generate loop the history of the first iteration's wire.
+            reg  [31:0] lag_last;
+            reg         quiet_last;
+
+            always @(posedge clk) begin
+                lag_last   <= lag;
+                quiet_last <= rst_n && !cfg_apply;
+            end
+
             a_lag_covers_applied :
             assert property (@(posedge clk) disable iff (!rst_n) lag >= applied);
             a_lag_settles_to_applied :
             assert property (@(posedge clk) disable iff (!rst_n)
-                !cfg_apply |=> cfg_apply || $stable(
-                lag
-            ) || lag == applied);
+                quiet_last |-> cfg_apply || lag == lag_last || lag == applied);
             a_lag_never_rises :
             assert property (@(posedge clk) disable iff (!rst_n)
-                !cfg_apply |=> cfg_apply || lag <= $past(
-                lag
-            ));
+                quiet_last |-> cfg_apply || lag <= lag_last);
         end
     endgenerate
 

@@ -132,7 +132,7 @@ VL_TOP_FLAGS := --binary --timing +1364-2005ext+v -fno-inline-funcs -Wno-IMPURE 
                 -LDFLAGS -lz --top-module tb_top -o tb_top -j $(VL_JOBS)
 
 # Tests run by test-top-verilator (name:seed)
-VL_TOP_RUNS  := smoke:1 bufends:8 timer:9 closetable:24
+VL_TOP_RUNS  := smoke:1 bufends:8 timer:9 closetable:24 config:19
 
 verilate-top: $(TOP_REGS)
 	mkdir -p $(VL_TOP_DIR) && verilator $(VL_TOP_FLAGS) $(VL_EXTRA) -f $(TOP_FILES) $(TOP_MODEL) \
