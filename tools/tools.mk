@@ -15,4 +15,7 @@ ELAB_CHECK  = mkdir -p $(BUILD)/elab && gatesyn lint --top $(TOP) --rules chip -
               > $(BUILD)/elab/elab.log 2>&1; rc=$$?; tail -n 30 $(BUILD)/elab/elab.log; exit $$rc
 
 SYNTH_RUN   = tools/synth.sh $(BUILD)/synth $(TOP) $(RTL_F) syn/$(TOP).sdc
+
+# One module alone, clocked by its port clk (argument: module)
+SYNTH_UNIT_RUN = tools/synth.sh $(BUILD)/synth-unit/$(1) $(1) $(RTL_F) syn/isl_unit.sdc
 PNR_RUN     = @echo "layout flow not set up yet"; exit 1

@@ -1,0 +1,47 @@
+# =============================================================================
+# synth.tcl : gatesyn synthesis, path and area reports
+# =============================================================================
+# usage: gatesyn tools/synth.tcl BUILD_DIR TOP FILELIST SDC THREADS LIB...
+lassign $argv build top flist sdc threads
+set libs [lrange $argv 5 end]
+
+# -----------------------------------------------------------------------------
+# Libraries
+# -----------------------------------------------------------------------------
+foreach lib $libs {
+    read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+set sources {}
+set channel [open $flist r]
+foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string index $line 0] eq "+"} {
+        continue
+    }
+    lappend sources $line
+}
+close $channel
+
+read_rtl -top $top -include rtl/include {*}$sources
+set_thread_count $threads
+set_design_rules -same_polarity
+
+# Every module stays in the netlist as a group of its cells, while logic is
+# still optimised across the borders, so that area can be told per unit.
+set_keep_hierarchy -all -across
+read_sdc $sdc
+
+# -----------------------------------------------------------------------------
+# Build and reports
+# -----------------------------------------------------------------------------
+synthesize
+report_cell_usage > $build/$top.stat
+report_estimate -path_count 4 > $build/$top.estimate
+report_checks -group_count 100 -format end > $build/$top.ends
+report_checks -group_count 3 > $build/$top.paths
+write_netlist -flat -paths $build/$top.v
