@@ -21,7 +21,7 @@ include dv/formal/formal.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-units elab synth pnr mutants mutants-all mutants-equiv clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-units elab synth synth-unit pnr mutants mutants-all mutants-equiv clean
 
 all: lint test elab
 
@@ -99,6 +99,11 @@ elab:
 
 synth:
 	$(SYNTH_RUN)
+
+# One unit alone, with half of the period on each side of its ports
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
+	$(call SYNTH_UNIT_RUN,$(UNIT))
 
 pnr:
 	$(PNR_RUN)
