@@ -211,6 +211,14 @@ and DMA windows on an internal bus. ``rb_valid`` (one per slave) stays high with
 ``rb_write``, ``rb_addr`` (byte address) and ``rb_wdata`` until the slave pulses
 ``rb_ack`` once. Read data is valid on ``rb_rdata`` in the acknowledge cycle.
 
+The bus reaches the port pipes, the stream table and the analysis units
+through one ``isl_rb_slice`` each, which registers the request on its way out
+and the acknowledge with its read data on the way back. The broadcast address
+and data then leave a flop next to each group of units, at the cost of two
+cycles per access. A unit still sees ``rb_valid`` drop in the cycle after its
+acknowledge, because the slice clears its copy as soon as the acknowledge is
+taken and keeps it clear until the register block drops ``rb_valid``.
+
 4.2 Record descriptors
 ----------------------
 

@@ -66,6 +66,7 @@ rtl/isl_pps.v
 rtl/isl_preempt_tracker.v
 rtl/isl_pt_context.v
 rtl/isl_pt_regs.v
+rtl/isl_rb_slice.v
 rtl/isl_record_buffer.v
 rtl/isl_record_builder.v
 rtl/isl_record_close.v

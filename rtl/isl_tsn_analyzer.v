@@ -400,6 +400,37 @@ module isl_tsn_analyzer (
           .dst_pulse(fifo_overflow[p])
       );
 
+      // Register bus slice of this port's units
+      wire [                2:0] pipe_rb_valid;
+      wire                       pipe_rb_write;
+      wire [`ISL_REG_ADDR_W-1:0] pipe_rb_addr;
+      wire [`ISL_REG_DATA_W-1:0] pipe_rb_wdata;
+      wire                       pipe_unit_ack;
+      wire [`ISL_REG_DATA_W-1:0] pipe_unit_rdata;
+
+      isl_rb_slice #(
+          .VALIDS(3)
+      ) u_rb_slice (
+          .clk(core_clk),
+          .rst_n(core_rst_sync_n),
+          .s_rb_valid({
+            unit_rb_valid[`ISL_UNIT_GATE0+p],
+            unit_rb_valid[`ISL_UNIT_PT],
+            unit_rb_valid[`ISL_UNIT_PARSE]
+          }),
+          .s_rb_write(rb_write),
+          .s_rb_addr(rb_addr),
+          .s_rb_wdata(rb_wdata),
+          .s_rb_ack(pipe_rb_ack[p]),
+          .s_rb_rdata(pipe_rb_rdata[p*`ISL_REG_DATA_W+:`ISL_REG_DATA_W]),
+          .m_rb_valid(pipe_rb_valid),
+          .m_rb_write(pipe_rb_write),
+          .m_rb_addr(pipe_rb_addr),
+          .m_rb_wdata(pipe_rb_wdata),
+          .m_rb_ack(pipe_unit_ack),
+          .m_rb_rdata(pipe_unit_rdata)
+      );
+
       // Analysis units, record builder and record buffer
       isl_port_pipe #(
           .PORT(p)
@@ -419,14 +450,14 @@ module isl_tsn_analyzer (
           .cfg_filter_mask(cfg_filter_mask[p*`ISL_FILT_W+:`ISL_FILT_W]),
           .cfg_filter_cmp (cfg_filter_cmp[p*`ISL_CMPS+:`ISL_CMPS]),
           .cfg_preempt    (cfg_preempt[p]),
-          .rb_valid_parse (unit_rb_valid[`ISL_UNIT_PARSE]),
-          .rb_valid_pt    (unit_rb_valid[`ISL_UNIT_PT]),
-          .rb_valid_gate  (unit_rb_valid[`ISL_UNIT_GATE0+p]),
-          .rb_write       (rb_write),
-          .rb_addr        (rb_addr),
-          .rb_wdata       (rb_wdata),
-          .rb_ack         (pipe_rb_ack[p]),
-          .rb_rdata       (pipe_rb_rdata[p*`ISL_REG_DATA_W+:`ISL_REG_DATA_W]),
+          .rb_valid_parse (pipe_rb_valid[0]),
+          .rb_valid_pt    (pipe_rb_valid[1]),
+          .rb_valid_gate  (pipe_rb_valid[2]),
+          .rb_write       (pipe_rb_write),
+          .rb_addr        (pipe_rb_addr),
+          .rb_wdata       (pipe_rb_wdata),
+          .rb_ack         (pipe_unit_ack),
+          .rb_rdata       (pipe_unit_rdata),
           .s_rx_valid     (core_rx_valid),
           .s_rx_ready     (core_rx_ready),
           .s_rx_entry     (core_rx_entry),
@@ -636,16 +667,41 @@ module isl_tsn_analyzer (
   // =========================================================================
   wire                       sid_rb_ack;
   wire [`ISL_REG_DATA_W-1:0] sid_rb_rdata;
+  wire                       sid_unit_valid;
+  wire                       sid_unit_write;
+  wire [`ISL_REG_ADDR_W-1:0] sid_unit_addr;
+  wire [`ISL_REG_DATA_W-1:0] sid_unit_wdata;
+  wire                       sid_unit_ack;
+  wire [`ISL_REG_DATA_W-1:0] sid_unit_rdata;
+
+  isl_rb_slice #(
+      .VALIDS(1)
+  ) u_sid_rb_slice (
+      .clk       (core_clk),
+      .rst_n     (core_rst_sync_n),
+      .s_rb_valid(unit_rb_valid[`ISL_UNIT_SID]),
+      .s_rb_write(rb_write),
+      .s_rb_addr (rb_addr),
+      .s_rb_wdata(rb_wdata),
+      .s_rb_ack  (sid_rb_ack),
+      .s_rb_rdata(sid_rb_rdata),
+      .m_rb_valid(sid_unit_valid),
+      .m_rb_write(sid_unit_write),
+      .m_rb_addr (sid_unit_addr),
+      .m_rb_wdata(sid_unit_wdata),
+      .m_rb_ack  (sid_unit_ack),
+      .m_rb_rdata(sid_unit_rdata)
+  );
 
   isl_stream_id u_stream_id (
       .clk         (core_clk),
       .rst_n       (core_rst_sync_n),
-      .rb_valid    (unit_rb_valid[`ISL_UNIT_SID]),
-      .rb_write    (rb_write),
-      .rb_addr     (rb_addr),
-      .rb_wdata    (rb_wdata),
-      .rb_ack      (sid_rb_ack),
-      .rb_rdata    (sid_rb_rdata),
+      .rb_valid    (sid_unit_valid),
+      .rb_write    (sid_unit_write),
+      .rb_addr     (sid_unit_addr),
+      .rb_wdata    (sid_unit_wdata),
+      .rb_ack      (sid_unit_ack),
+      .rb_rdata    (sid_unit_rdata),
       .s_req_valid (sid_req_valid),
       .s_req_key   (sid_req_key),
       .m_rsp_valid (sid_rsp_valid),
@@ -659,6 +715,36 @@ module isl_tsn_analyzer (
   // =========================================================================
   wire                       ana_rb_ack;
   wire [`ISL_REG_DATA_W-1:0] ana_rb_rdata;
+  wire [                3:0] ana_unit_valid;
+  wire                       ana_unit_write;
+  wire [`ISL_REG_ADDR_W-1:0] ana_unit_addr;
+  wire [`ISL_REG_DATA_W-1:0] ana_unit_wdata;
+  wire                       ana_unit_ack;
+  wire [`ISL_REG_DATA_W-1:0] ana_unit_rdata;
+
+  isl_rb_slice #(
+      .VALIDS(4)
+  ) u_ana_rb_slice (
+      .clk(core_clk),
+      .rst_n(core_rst_sync_n),
+      .s_rb_valid({
+        unit_rb_valid[`ISL_UNIT_CORR],
+        unit_rb_valid[`ISL_UNIT_STATS],
+        unit_rb_valid[`ISL_UNIT_FRER],
+        unit_rb_valid[`ISL_UNIT_TRIG]
+      }),
+      .s_rb_write(rb_write),
+      .s_rb_addr(rb_addr),
+      .s_rb_wdata(rb_wdata),
+      .s_rb_ack(ana_rb_ack),
+      .s_rb_rdata(ana_rb_rdata),
+      .m_rb_valid(ana_unit_valid),
+      .m_rb_write(ana_unit_write),
+      .m_rb_addr(ana_unit_addr),
+      .m_rb_wdata(ana_unit_wdata),
+      .m_rb_ack(ana_unit_ack),
+      .m_rb_rdata(ana_unit_rdata)
+  );
 
   isl_analysis u_analysis (
       .clk             (core_clk),
@@ -674,15 +760,15 @@ module isl_tsn_analyzer (
       .step_time       (step_time),
       .step_epoch      (step_epoch),
       .step_offset     (step_offset),
-      .rb_valid_trig   (unit_rb_valid[`ISL_UNIT_TRIG]),
-      .rb_valid_frer   (unit_rb_valid[`ISL_UNIT_FRER]),
-      .rb_valid_stats  (unit_rb_valid[`ISL_UNIT_STATS]),
-      .rb_valid_corr   (unit_rb_valid[`ISL_UNIT_CORR]),
-      .rb_write        (rb_write),
-      .rb_addr         (rb_addr),
-      .rb_wdata        (rb_wdata),
-      .rb_ack          (ana_rb_ack),
-      .rb_rdata        (ana_rb_rdata),
+      .rb_valid_trig   (ana_unit_valid[0]),
+      .rb_valid_frer   (ana_unit_valid[1]),
+      .rb_valid_stats  (ana_unit_valid[2]),
+      .rb_valid_corr   (ana_unit_valid[3]),
+      .rb_write        (ana_unit_write),
+      .rb_addr         (ana_unit_addr),
+      .rb_wdata        (ana_unit_wdata),
+      .rb_ack          (ana_unit_ack),
+      .rb_rdata        (ana_unit_rdata),
       .evb_valid       (evb_valid),
       .evb_data        (evb_data),
       .evb_drop_count  (evb_drop_count),
