@@ -198,9 +198,17 @@ module isl_servo (
     end
   end
 
+  // Pair sum in halves, the upper one formed for both carries, so the add
+  // is no longer than 24 bits and a select
+  localparam HW = EW / 2;
+
+  wire [  HW:0] pair_low = {1'b0, error_small[HW-1:0]} + {1'b0, prev_error_reg[HW-1:0]};
+  wire [HW-1:0] pair_high = error_small[EW-1:HW] + prev_error_reg[EW-1:HW];
+  wire [HW-1:0] pair_high_carry = error_small[EW-1:HW] + prev_error_reg[EW-1:HW] + 1'b1;
+
   always @(posedge clk) begin
     if (sample_step0) begin
-      pair_sum_reg <= error_small + prev_error_reg;
+      pair_sum_reg <= {pair_low[HW] ? pair_high_carry : pair_high, pair_low[HW-1:0]};
       rising_reg   <= $signed(error_small) > $signed(prev_error_reg);
       flip_reg     <= prev_valid_reg && (edge_type_reg != prev_type_reg);
       overflow_reg <= overflow;
