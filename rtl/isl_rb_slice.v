@@ -52,10 +52,15 @@ module isl_rb_slice #(
     end
   end
 
+  // The request is taken only under this slice's own valids. Slices that
+  // loaded it every cycle would be equal, and synthesis would merge them
+  // back into one register with the full fan-out.
   always @(posedge clk) begin
-    write_reg <= s_rb_write;
-    addr_reg  <= s_rb_addr;
-    wdata_reg <= s_rb_wdata;
+    if (|s_rb_valid) begin
+      write_reg <= s_rb_write;
+      addr_reg  <= s_rb_addr;
+      wdata_reg <= s_rb_wdata;
+    end
     rdata_reg <= m_rb_rdata;
   end
 
