@@ -359,9 +359,39 @@ Module              Ports and behaviour
                     one address
 ==================  ==========================================================
 
-A RAM wrapper over 4,096 bits is built from ASAP7 ``fakeram7_256x256`` macros
-(single-port, no write mask), tiled in depth and width. Smaller arrays are flops
-inside the wrapper. The macros' simulation models are in ``dv/models``.
+A RAM wrapper over 4,096 bits is built from ASAP7 macros tiled in depth and
+width, ``fakeram7_256x256`` (single-port, no write mask) for ``isl_ram_sp`` and
+``fakeregfile_128x64`` for ``isl_ram_1r1w``. Smaller arrays are flops inside
+the wrapper. The macros' simulation models are in ``dv/models``.
+
+5.1 Flop arrays outside the wrappers
+------------------------------------
+
+An array that is read at one place a cycle and written at one place a cycle
+belongs behind a wrapper. The largest flop groups of the design are not such
+arrays, or are at or under the wrappers' 4,096-bit limit, where a wrapper would
+hold the same flops and add a cycle of read latency. The following table lists
+them with the flops counted by ``make synth`` over all instances.
+
+=====================  =======  ==========================================================
+Module                 Flops    Reason
+=====================  =======  ==========================================================
+``isl_gate_hist``      17,152   the gate mirror's 32 transition records of 134 bits a port
+                                are all compared with two lookup times in each cycle
+``isl_record_buffer``  16,384   a line of the record builder's eight 512-bit lines a port
+                                is filled word by word while the header of an earlier line
+                                is patched in the same cycle, and a port's 4,096 bits are
+                                within the flop limit
+``isl_cfg_adopt``      11,404   the parser's adopted settings are read by every comparator
+                                and decoder at once and form no array
+``isl_frer_events``    10,446   the FRER event queue is read at several places in one cycle
+``isl_corr_queue``     10,176   the correlator's lane and histogram queues take up to five
+                                writes a cycle, into consecutive slots
+``isl_evb_queue``      7,136    the event builder's four 480-bit events a port take two
+                                writes a cycle, the first new event passes an empty queue
+                                in its own cycle, and 1,920 bits a port are under the flop
+                                limit
+=====================  =======  ==========================================================
 
 6 Per-port analysis
 ===================

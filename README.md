@@ -121,7 +121,7 @@ measured each.
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Synthesis, slow corner, 2,560 ps, whole design | 1,649,979 cells (320,476 flops), 249 `fakeram7_256x256` and 196 `fakeregfile_128x64` macros, 971,942 um2; the clock is missed by 310 ps by the synthesis estimate before layout (worst path from the FRER event queue to the sequencers' watermark compare), the receive clocks by up to 74 ps in the same run | `make synth` |
+| Synthesis, slow corner, 2,560 ps, whole design | 1,638,899 cells (323,266 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 972,486 um2; the four receive clocks meet the period and the core clock is missed by 27 ps by the synthesis estimate before layout (worst path from the FRER event queue to the sequencers' watermark compare) | `make synth` |
 | Four ports at line rate, 65-octet frames, snap 128, AXI 80% acceptance and responses within 2 us, 40 us | 147.0 M records/s offered and written, no drop | `make test-integ-smoke` |
 | Top level, worst-case traffic (65-octet and preempted frames), 80% acceptance, 2 us responses, 60 us | 124.6 M mPackets/s, AXI data 112.8 Gb/s, no drop | `make test-top-throughput` |
 | Record time against the pin time, locked ports | within 0.031 ns | `make test-integ-smoke` |
@@ -137,6 +137,35 @@ measured each.
 | Mutants, 64 one-line faults drawn by script across the units | 56 killed, 3 proved equivalent, 5 waived (`dv/mutants/waivers.txt`) | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
+
+The following table lists the cells, flops and macros of each unit in the
+same synthesis run (`make synth`). Per-port units are summed over the four
+ports. A unit can be synthesized alone with `make synth-unit UNIT=<module>`,
+which gives each side of its ports half of the period.
+
+| Unit | Cells | Flops | Macros |
+| --- | ---: | ---: | ---: |
+| Port pipes (`isl_port_pipe`: parser, gate mirror, tracker, event and record builders) | 668,808 | 144,617 | 80 |
+| Trigger sequencers (`isl_trigger_seq`) | 199,317 | 14,212 | 0 |
+| FRER (`isl_frer`) | 154,981 | 32,126 | 96 |
+| Latency correlator (`isl_lat_corr`) | 127,473 | 31,701 | 72 |
+| Capture packer and staging (`isl_capture_packer`) | 90,018 | 22,094 | 32 |
+| Event lane (`isl_event_lane`) | 84,998 | 17,005 | 64 |
+| Statistics (`isl_stats`) | 66,782 | 11,962 | 4 |
+| DMA (`isl_dma`) | 48,799 | 12,635 | 1 |
+| Receivers (`isl_rx_port`) | 37,262 | 7,366 | 0 |
+| Time base and servos (`isl_time_base`) | 35,192 | 8,037 | 0 |
+| Event merger (`isl_event_merger`) | 22,064 | 3,609 | 64 |
+| Stream table (`isl_stream_id`) | 20,201 | 2,855 | 40 |
+| Receive FIFOs (`isl_async_fifo`) | 15,024 | 7,112 | 0 |
+| Registers (`isl_regs`) | 10,838 | 2,400 | 0 |
+| Configuration crossings (`isl_bus_sync`) | 7,203 | 2,661 | 0 |
+| Port time counters (`isl_port_time`) | 6,620 | 2,104 | 0 |
+| Register bus slices (`isl_rb_slice`) | 1,407 | 511 | 0 |
+| Trigger inputs (`isl_trig_in`) | 273 | 218 | 0 |
+| Synchronizers and reset synchronizers | 79 | 41 | 0 |
+| Glue logic of the top and of `isl_analysis` | 41,560 | 0 | 0 |
+| Total | 1,638,899 | 323,266 | 453 |
 
 ## Known issues
 
@@ -163,13 +192,16 @@ measured each.
   and 61 change reset values, and rows 16 and 18 have no equivalence run.
 - The FRER event queue and write-back buffer and the DMA's per-buffer storage
   are flop arrays, not RAM wrappers, because they are read at several places
-  in one cycle.
-- The whole design misses 2,560 ps by 310 ps in the synthesis estimate. Each
-  unit synthesized alone (the analysis units, the receiver, the record builder
-  and the packer) meets the clock, and the paths that failed in the whole design
-  (parser, trigger sequencers, gate mirror, packer counters, correlator) were
-  pipelined in two rounds. The worst path left runs from the FRER event queue
-  into the trigger sequencers' watermark compare, between two units.
+  in one cycle. The design document's section on flop arrays gives the reason
+  for each of the other large flop groups.
+- The whole design misses 2,560 ps on the core clock by 27 ps in the synthesis
+  estimate (`make synth`), on the path from the FRER event queue into the
+  trigger sequencers' watermark compare, between two units. The estimate names
+  only the worst path of a clock. A trial synthesis outside the make targets,
+  with the FRER outputs registered, showed the sequencers' own stage from the
+  time compare to the crossing flags next. The receive clocks meet the period.
+- The constraints cut the paths between clock domains but set no bound on the
+  skew between the bits of a gray-coded FIFO pointer.
 - Layout, gate-level simulation, equivalence of the synthesized design and
   coverage are not run. Formal proofs cover the receive FIFO and the record
   lane, both bounded. The event lane, FRER, the trigger sequencers and the
