@@ -7,6 +7,7 @@ dv/checkers/isl_bus_sync_checker.sv
 dv/checkers/isl_capture_packer_checker.sv
 dv/checkers/isl_dma_checker.sv
 dv/checkers/isl_event_merger_checker.sv
+dv/checkers/isl_rb_slice_checker.sv
 dv/checkers/isl_record_builder_checker.sv
 dv/checkers/isl_regs_checker.sv
 dv/checkers/isl_rx_port_checker.sv

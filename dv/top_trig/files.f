@@ -13,6 +13,7 @@ dv/checkers/isl_event_merger_checker.sv
 dv/checkers/isl_gate_mirror_checker.sv
 dv/checkers/isl_hdr_parser_checker.sv
 dv/checkers/isl_preempt_tracker_checker.sv
+dv/checkers/isl_rb_slice_checker.sv
 dv/checkers/isl_record_builder_checker.sv
 dv/checkers/isl_regs_checker.sv
 dv/checkers/isl_rx_port_checker.sv
