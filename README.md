@@ -121,7 +121,7 @@ measured each.
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Synthesis, slow corner, 2,560 ps, whole design | 1,638,899 cells (323,266 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 972,486 um2; the four receive clocks meet the period and the core clock is missed by 27 ps by the synthesis estimate before layout (worst path from the FRER event queue to the sequencers' watermark compare) | `make synth` |
+| Synthesis, slow corner, 2,560 ps, whole design | 1,647,672 cells (323,859 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 973,161 um2; the four receive clocks meet the period and the core clock is missed by 204 ps by the synthesis estimate before layout (worst path from the FRER event queue to the sequencers' watermark compare) | `make synth` |
 | Four ports at line rate, 65-octet frames, snap 128, AXI 80% acceptance and responses within 2 us, 40 us | 147.0 M records/s offered and written, no drop | `make test-integ-smoke` |
 | Top level, worst-case traffic (65-octet and preempted frames), 80% acceptance, 2 us responses, 60 us | 124.6 M mPackets/s, AXI data 112.8 Gb/s, no drop | `make test-top-throughput` |
 | Record time against the pin time, locked ports | within 0.031 ns | `make test-integ-smoke` |
@@ -145,27 +145,27 @@ which gives each side of its ports half of the period.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Port pipes (`isl_port_pipe`: parser, gate mirror, tracker, event and record builders) | 668,808 | 144,617 | 80 |
-| Trigger sequencers (`isl_trigger_seq`) | 199,317 | 14,212 | 0 |
-| FRER (`isl_frer`) | 154,981 | 32,126 | 96 |
-| Latency correlator (`isl_lat_corr`) | 127,473 | 31,701 | 72 |
-| Capture packer and staging (`isl_capture_packer`) | 90,018 | 22,094 | 32 |
-| Event lane (`isl_event_lane`) | 84,998 | 17,005 | 64 |
-| Statistics (`isl_stats`) | 66,782 | 11,962 | 4 |
-| DMA (`isl_dma`) | 48,799 | 12,635 | 1 |
-| Receivers (`isl_rx_port`) | 37,262 | 7,366 | 0 |
-| Time base and servos (`isl_time_base`) | 35,192 | 8,037 | 0 |
-| Event merger (`isl_event_merger`) | 22,064 | 3,609 | 64 |
-| Stream table (`isl_stream_id`) | 20,201 | 2,855 | 40 |
-| Receive FIFOs (`isl_async_fifo`) | 15,024 | 7,112 | 0 |
-| Registers (`isl_regs`) | 10,838 | 2,400 | 0 |
-| Configuration crossings (`isl_bus_sync`) | 7,203 | 2,661 | 0 |
-| Port time counters (`isl_port_time`) | 6,620 | 2,104 | 0 |
-| Register bus slices (`isl_rb_slice`) | 1,407 | 511 | 0 |
-| Trigger inputs (`isl_trig_in`) | 273 | 218 | 0 |
-| Synchronizers and reset synchronizers | 79 | 41 | 0 |
-| Glue logic of the top and of `isl_analysis` | 41,560 | 0 | 0 |
-| Total | 1,638,899 | 323,266 | 453 |
+| Port pipes (`isl_port_pipe`: parser, gate mirror, tracker, event and record builders) | 677,253 | 144,616 | 80 |
+| Trigger sequencers (`isl_trigger_seq`) | 186,329 | 14,212 | 0 |
+| FRER (`isl_frer`) | 160,520 | 32,126 | 96 |
+| Latency correlator (`isl_lat_corr`) | 130,498 | 31,702 | 72 |
+| Capture packer and staging (`isl_capture_packer`) | 93,163 | 22,367 | 32 |
+| Event lane (`isl_event_lane`) | 84,966 | 17,005 | 64 |
+| Statistics (`isl_stats`) | 68,825 | 11,980 | 4 |
+| DMA (`isl_dma`) | 49,159 | 12,635 | 1 |
+| Receivers (`isl_rx_port`) | 39,914 | 7,668 | 0 |
+| Time base and servos (`isl_time_base`) | 35,263 | 8,037 | 0 |
+| Event merger (`isl_event_merger`) | 22,293 | 3,609 | 64 |
+| Stream table (`isl_stream_id`) | 19,474 | 2,855 | 40 |
+| Receive FIFOs (`isl_async_fifo`) | 15,014 | 7,112 | 0 |
+| Registers (`isl_regs`) | 10,705 | 2,400 | 0 |
+| Configuration crossings (`isl_bus_sync`) | 7,149 | 2,661 | 0 |
+| Port time counters (`isl_port_time`) | 6,578 | 2,104 | 0 |
+| Register bus slices (`isl_rb_slice`) | 1,384 | 511 | 0 |
+| Trigger inputs (`isl_trig_in`) | 271 | 218 | 0 |
+| Synchronizers and reset synchronizers | 78 | 41 | 0 |
+| Glue logic of the top and of `isl_analysis` | 38,836 | 0 | 0 |
+| Total | 1,647,672 | 323,859 | 453 |
 
 ## Known issues
 
@@ -194,9 +194,10 @@ which gives each side of its ports half of the period.
   are flop arrays, not RAM wrappers, because they are read at several places
   in one cycle. The design document's section on flop arrays gives the reason
   for each of the other large flop groups.
-- The whole design misses 2,560 ps on the core clock by 27 ps in the synthesis
+- The whole design misses 2,560 ps on the core clock by 204 ps in the synthesis
   estimate (`make synth`), on the path from the FRER event queue into the
-  trigger sequencers' watermark compare, between two units. The estimate names
+  trigger sequencers' watermark compare, between two units. Runs of nearly the
+  same design have put this miss between 27 and 204 ps. The estimate names
   only the worst path of a clock. A trial synthesis outside the make targets,
   with the FRER outputs registered, showed the sequencers' own stage from the
   time compare to the crossing flags next. The receive clocks meet the period.
