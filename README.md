@@ -121,7 +121,7 @@ measured each.
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Synthesis, slow corner, 2,560 ps, whole design | 1,647,672 cells (323,859 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 973,161 um2; the four receive clocks meet the period and the core clock is missed by 204 ps by the synthesis estimate before layout (worst path from the FRER event queue to the sequencers' watermark compare) | `make synth` |
+| Synthesis, slow corner, 2,560 ps, whole design | 1,647,672 cells (323,859 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 973,161 um2; the four receive clocks meet the period and the core clock is missed by 204 ps by the synthesis estimate before layout (worst path from the FRER event queue to the sequencers' watermark compare); run before the record's time-left field and the parser's EtherType registers were added | `make synth` |
 | Four ports at line rate, 65-octet frames, snap 128, AXI 80% acceptance and responses within 2 us, 40 us | 147.0 M records/s offered and written, no drop | `make test-integ-smoke` |
 | Top level, worst-case traffic (65-octet and preempted frames), 80% acceptance, 2 us responses, 60 us | 124.6 M mPackets/s, AXI data 112.8 Gb/s, no drop | `make test-top-throughput` |
 | Record time against the pin time, locked ports | within 0.031 ns | `make test-integ-smoke` |
