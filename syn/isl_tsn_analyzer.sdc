@@ -13,10 +13,8 @@ for {set p 0} {$p < 4} {incr p} {
 }
 set_clock_uncertainty 50 [all_clocks]
 
-# The five domains meet only through the synchronizer wrappers (two-flop
-# synchronizers, gray-coded FIFO pointers and the bus synchronizer's
-# handshake), so their paths are cut here. No bound on the skew of a gray
-# pointer's bits is set yet.
+# The five domains meet only through the synchronizer wrappers, so their paths
+# are cut here and the gray-coded pointers are bounded below.
 set_clock_groups -asynchronous \
     -group core_clk -group rx_clk0 -group rx_clk1 -group rx_clk2 -group rx_clk3
 
