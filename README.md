@@ -201,8 +201,6 @@ which gives each side of its ports half of the period.
   only the worst path of a clock. A trial synthesis outside the make targets,
   with the FRER outputs registered, showed the sequencers' own stage from the
   time compare to the crossing flags next. The receive clocks meet the period.
-- The constraints cut the paths between clock domains but set no bound on the
-  skew between the bits of a gray-coded FIFO pointer.
 - Layout, gate-level simulation, equivalence of the synthesized design and
   coverage are not run. Formal proofs cover the receive FIFO and the record
   lane, both bounded. The event lane, FRER, the trigger sequencers and the
