@@ -28,6 +28,13 @@
 #define ADOPT_MARGIN_NS  0.5
 #define ADOPT_DELIVERY_NS 200.0
 
+/* Tracker counter indices (section 17.9) */
+#define ANL_PT_FRAGMENTS  8
+#define ANL_PT_ASSEMBLED  9
+#define ANL_PT_ABANDONED  10
+#define ANL_PT_PREEMPTING 11
+#define ANL_PT_COUNTERS   12
+
 /* Search window for records whose time is flagged unlocked */
 #define LOOSE_WINDOW_NS  2000.0
 
@@ -214,6 +221,7 @@ static long      ties_seen;
 static long      truncated_seen;
 static long      lines_before_adoption;
 static long      filtered_count[PORTS];
+static long      tracker_count[PORTS][ANL_PT_COUNTERS];
 static long      last_seq[PORTS];
 static long      last_seq_index[PORTS];
 static int       seq_valid[PORTS];
@@ -322,6 +330,7 @@ void isl_model_init(int verbosity)
     packer_dropped = builder_dropped = steps_seen = 0;
     late_records = unlocked_records = ties_seen = truncated_seen = lines_before_adoption = 0;
     memset(filtered_count, 0, sizeof filtered_count);
+    memset(tracker_count, 0, sizeof tracker_count);
     records_seen = frames_matched = markers_seen = dropped_reported = 0;
     max_time_error_ns = sum_time_error_ns = 0.0;
     time_samples = 0;
@@ -483,6 +492,25 @@ static int excused_by_reset(int port, double start_fs, double end_fs)
     return 0;
 }
 
+/* Tracker counters of section 17.9, for runs without truncated mPackets */
+static void count_tracker(int port, const anl_track_t *track, int was_open, int kind, int chk)
+{
+    long *count = tracker_count[port];
+    int k;
+    if (!tracker[port].preempt) {
+        if (was_open) count[ANL_PT_ABANDONED]++;
+        return;
+    }
+    for (k = 0; k < 8; k++)
+        if (track->kinds >> k & 1) count[k]++;
+    if (kind == KIND_CONT) count[ANL_PT_FRAGMENTS]++;
+    if (track->resuming && chk == CHK_FCS) count[ANL_PT_ASSEMBLED]++;
+    if (was_open && (kind == KIND_START || (kind == KIND_CONT && !track->resuming)))
+        count[ANL_PT_ABANDONED]++;
+    if (track->resuming && chk != CHK_FCS && chk != CHK_MCRC) count[ANL_PT_ABANDONED]++;
+    if (was_open && kind == KIND_EXPRESS) count[ANL_PT_PREEMPTING]++;
+}
+
 /* Word 2 bits 31:29 and word 3 of an mPacket, from the parser, the stream
    table and the preemption tracker. The gate bits depend on the record time
    and are added when the record is checked. */
@@ -496,6 +524,7 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
     int preemptable = rec->kind == KIND_START || rec->kind == KIND_CONT;
     int released = rec->wirelen;
     int resuming;
+    int was_open;
     int hit = 0;
     int handle = 0;
     int pt_gate = 0;
@@ -515,6 +544,7 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
         return;
     }
     memset(&track, 0, sizeof track);
+    was_open = t->open;
     track.kinds = anl_tracker_start(t, rec->kind, rec->frame, rec->frag, &resuming);
     frame_tc = t->tc;
 
@@ -548,6 +578,7 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
     }
     anl_tracker_end(t, rec->kind, rec->frame, rec->frag, resuming, rec->chk, rec->wirelen,
                     parse.tc, last_ns, &track);
+    count_tracker(port, &track, was_open, rec->kind, rec->chk);
     if (anl_unknown[port] && (rec->kind == KIND_START || (rec->kind == KIND_CONT &&
                                                           rec->chk != CHK_MCRC)))
         anl_unknown[port] = 0;
@@ -1524,6 +1555,12 @@ double isl_model_port_error(int port)
             fabs(q->rec[i].seen_ns - calibration_ns - q->rec[i].mono_ns) > worst)
             worst = fabs(q->rec[i].seen_ns - calibration_ns - q->rec[i].mono_ns);
     return worst;
+}
+
+long long isl_model_tracker_count(int port, int index)
+{
+    if (port < 0 || port >= PORTS || index < 0 || index >= ANL_PT_COUNTERS) return -1;
+    return tracker_count[port][index];
 }
 
 int isl_model_errors(void) { return errors; }

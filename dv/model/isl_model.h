@@ -48,6 +48,7 @@ double   isl_model_port_error(int port);
 int      isl_model_errors(void);
 int      isl_model_checks(void);
 double   isl_model_stat(int which);
+long long isl_model_tracker_count(int port, int index);
 
 /* ----------------------------------------------------------------------------
  * Helpers for the stimulus

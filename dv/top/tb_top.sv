@@ -1894,6 +1894,8 @@ module tb_top;
     send_symbols(port, slot);
   endfunction
 
+  `include "tb_top_corners.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -1930,6 +1932,7 @@ module tb_top;
       "reset_port":   test_reset_port();
       "reset_core":   test_reset_core();
       "random":       test_random();
+      "fragwrap":     test_fragwrap();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

@@ -22,7 +22,8 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-step test-top-bufends test-top-timer test-top-axierr \
              test-top-reset-port test-top-reset-core test-top-bigrec test-top-lines \
              test-top-stall test-top-clockloss test-top-config test-top-random \
-             test-top-pcapng test-top-closetable test-top-verilator test-model
+             test-top-pcapng test-top-closetable test-top-verilator test-model \
+             test-top-fragwrap
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -95,6 +96,9 @@ test-top-reset-port:
 
 test-top-reset-core:
 	$(call top_run,reset_core,12,)
+
+test-top-fragwrap:
+	$(call top_run,fragwrap,25,)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
