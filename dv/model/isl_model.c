@@ -170,6 +170,23 @@ typedef struct {
     double    offset_ns;
 } step_t;
 
+typedef struct {
+    int    valid;
+    double key_ns;          /* on the design's time scale */
+    int    preempt;
+    int    snap;
+    int    filter_en;
+    int    filter_mask;
+    int    sid_method;
+} pending_cfg_t;
+
+typedef struct {
+    double event_ns;        /* trigger input edge, testbench monotonic time */
+    int    sequencer;
+    int    stops;
+    int    post_count;
+} trigger_expect_t;
+
 /* ----------------------------------------------------------------------------
  * State
  * ------------------------------------------------------------------------- */
@@ -226,6 +243,24 @@ static long      last_seq[PORTS];
 static long      last_seq_index[PORTS];
 static int       seq_valid[PORTS];
 
+/* staging marker arrival */
+static double           host_time_fs;
+static double           marker_bound_ns;
+static double           marker_delay_max_ns;
+static long             markers_timed;
+
+/* run-time modes */
+static pending_cfg_t    pending_cfg[PORTS];
+static long             adoptions;
+static trigger_expect_t trigger_expect[16];
+static int              trigger_expects;
+static long             triggers_seen;
+static long             stops_seen;
+static int              stop_counting;
+static long             stop_counted;
+static int              stop_post_count;
+static uint64_t         stop_event_ns;
+
 /* burst being received */
 static int           burst_port;
 static double        burst_first_fs;
@@ -279,7 +314,9 @@ static void expect_eq(const char *what, long long seen, long long expected,
                       const exp_rec_t *rec)
 {
     checks++;
-    if (seen != expected)
+    if (seen != expected && !rec)
+        fail("%s is %lld, expected %lld", what, seen, expected);
+    else if (seen != expected)
         fail("port %d record at %.3f ns: %s is %lld, expected %lld", rec->port,
              rec->mono_ns, what, seen, expected);
 }
@@ -331,6 +368,13 @@ void isl_model_init(int verbosity)
     late_records = unlocked_records = ties_seen = truncated_seen = lines_before_adoption = 0;
     memset(filtered_count, 0, sizeof filtered_count);
     memset(tracker_count, 0, sizeof tracker_count);
+    host_time_fs = marker_bound_ns = marker_delay_max_ns = 0.0;
+    markers_timed = 0;
+    memset(pending_cfg, 0, sizeof pending_cfg);
+    adoptions = 0;
+    trigger_expects = 0;
+    triggers_seen = stops_seen = stop_counted = 0;
+    stop_counting = 0;
     records_seen = frames_matched = markers_seen = dropped_reported = 0;
     max_time_error_ns = sum_time_error_ns = 0.0;
     time_samples = 0;
@@ -589,13 +633,92 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
     rec->tc = parse.tc;
 }
 
+/* ----------------------------------------------------------------------------
+ * Run-time modes
+ * ------------------------------------------------------------------------- */
+/* An mPacket that starts this close to an activation key may take either
+   configuration, so the stimulus keeps every /S/ out of the span */
+#define ADOPT_GUARD_BEFORE_NS 100.0
+#define ADOPT_GUARD_AFTER_NS  400.0
+
+/* Settings that the next apply makes active at key_ns, monotonic */
+void isl_model_port_config_at(int port, int preempt, int snap, int filter_en, int filter_mask,
+                              int sid_method, double key_ns)
+{
+    pending_cfg_t *c = &pending_cfg[port];
+    c->valid = 1;
+    c->key_ns = key_ns;
+    c->preempt = preempt;
+    c->snap = snap > 16344 ? 16344 : snap;
+    c->filter_en = filter_en;
+    c->filter_mask = filter_mask & 0xFF;
+    c->sid_method = sid_method & 3;
+}
+
+static void adopt_pending(int port, double first_ns)
+{
+    pending_cfg_t *c = &pending_cfg[port];
+    port_state_t *ps = &port_state[port];
+    double t = first_ns + calibration_ns;
+    if (!c->valid) return;
+    if (t > c->key_ns - ADOPT_GUARD_BEFORE_NS && t < c->key_ns + ADOPT_GUARD_AFTER_NS)
+        fail("port %d: mPacket at %.3f ns inside the guard of activation key %.3f ns", port, t,
+             c->key_ns);
+    if (t < c->key_ns) return;
+
+    /* Adopting preemption handling off closes the open preemptable frame */
+    if (ps->preempt && !c->preempt) ps->open = 0;
+    ps->preempt = c->preempt;
+    ps->snap = c->snap;
+    ps->filter_en = c->filter_en;
+    ps->filter_mask = c->filter_mask;
+    parse_cfg[port].sid_method = c->sid_method;
+    c->valid = 0;
+    adoptions++;
+    if (verbose)
+        printf("MODEL port %d adopts preempt %d snap %d filter %d/%02x method %d at %.3f ns\n",
+               port, ps->preempt, ps->snap, ps->filter_en, ps->filter_mask, c->sid_method, t);
+}
+
+/* Stream keys of a frame, and table entries, for the stimulus */
+static unsigned char key_frame[MAX_SYMBOLS];
+static int           key_frame_len;
+
+void isl_model_key_frame_clear(void) { key_frame_len = 0; }
+
+void isl_model_key_frame_octets(long long octets, int count)
+{
+    int i;
+    for (i = 0; i < count && key_frame_len < MAX_SYMBOLS; i++)
+        key_frame[key_frame_len++] = (unsigned char)((unsigned long long)octets >> (8 * i));
+}
+
+int isl_model_key_of_frame(int port, int method, long long *key_lo, long long *key_hi)
+{
+    anl_parse_cfg_t cfg = parse_cfg[port];
+    anl_parse_t parse;
+    cfg.sid_method = method & 3;
+    anl_parse_frame(&cfg, key_frame, key_frame_len, &parse);
+    *key_lo = (long long)parse.key_lo;
+    *key_hi = (long long)parse.key_hi;
+    return parse.key_valid;
+}
+
+void isl_model_sid_add(int port, long long key_lo, long long key_hi, int handle)
+{
+    anl_sid_insert(port, (uint64_t)key_lo, (uint64_t)key_hi, handle);
+}
+
 static void decode_mpacket(void)
 {
     port_state_t *ps = &port_state[burst_port];
     const unsigned char *s = burst_octet;
     const unsigned char *c = burst_ctrl;
     double first_ns = mono_of_fs(burst_first_fs + 8.0 * burst_slot_fs) - ps->latcomp_ns;
-    exp_rec_t *rec = new_record(burst_port, REC_FRAME, first_ns);
+    exp_rec_t *rec;
+
+    adopt_pending(burst_port, first_ns);
+    rec = new_record(burst_port, REC_FRAME, first_ns);
     int preamble_octets = 6;
     int data_len = 0;
     int ended = 0;
@@ -885,7 +1008,8 @@ static void check_order(const rec_head_t *h)
                 fail("ring order: %llu.%05u ns after %llu.%05u ns (epoch %d)",
                      (unsigned long long)h->ns, h->frac, (unsigned long long)last_ns, last_frac,
                      h->epoch);
-            else if (h->ns == last_ns && h->frac == last_frac && h->type != REC_STEP) {
+            else if (h->ns == last_ns && h->frac == last_frac && h->type != REC_STEP &&
+                     h->type != REC_TRIGGER && h->type != REC_STOPPED) {
                 ties_seen++;
                 if (h->port <= last_port)
                     fail("tie order: port %d after port %d at %llu ns", h->port, last_port,
@@ -1276,6 +1400,88 @@ static void take_step_marker(const rec_head_t *h)
     }
 }
 
+/* A staging marker reaches the host within the bound from its first counted
+   record's time. The host time is that of the completion being parsed. */
+void isl_model_host_time(double t_fs) { host_time_fs = t_fs; }
+void isl_model_marker_bound(double bound_ns) { marker_bound_ns = bound_ns; }
+
+static void check_marker_delay(const rec_head_t *h)
+{
+    double first_mono = (double)record_word[3] - offset_of_epoch(h->epoch) - calibration_ns;
+    double delay = mono_of_fs(host_time_fs) - first_mono;
+    markers_timed++;
+    if (delay > marker_delay_max_ns) marker_delay_max_ns = delay;
+    checks++;
+    if (marker_bound_ns > 0.0 && delay > marker_bound_ns)
+        fail("staging marker counting %lld records from %.3f ns reached the host %.3f ns later, "
+             "bound %.3f ns", (long long)FIELD(record_word[2], 31, 0), first_mono, delay,
+             marker_bound_ns);
+}
+
+/* TRIGGER and STOPPED records of a triggered stop */
+void isl_model_trigger_expect(int sequencer, double event_ns, int stops, int post_count)
+{
+    trigger_expect_t *e;
+    if (trigger_expects == 16) return;
+    e = &trigger_expect[trigger_expects++];
+    e->event_ns = event_ns;
+    e->sequencer = sequencer;
+    e->stops = stops;
+    e->post_count = post_count;
+}
+
+/* A trigger input edge at e is stamped s with s - 2.56 <= e < s + 2.56 ns */
+static void take_trigger(const rec_head_t *h)
+{
+    trigger_expect_t *e;
+    double seen = head_time(h) - calibration_ns;
+    checks++;
+    if (triggers_seen >= trigger_expects) {
+        fail("TRIGGER record at %.3f ns with no firing expected", head_time(h));
+        return;
+    }
+    e = &trigger_expect[triggers_seen++];
+    expect_eq("TRIGGER sequencer", h->port, e->sequencer, NULL);
+    expect_eq("TRIGGER length", h->len, HDR_OCTETS, NULL);
+    expect_eq("TRIGGER started a stop", FIELD(record_word[3], 1, 1), e->stops, NULL);
+    expect_eq("TRIGGER word 3 reserved bits", (long long)(record_word[3] >> 2), 0, NULL);
+    if (fabs(seen - e->event_ns) > 2.56 + tolerance_ns)
+        fail("TRIGGER event time %.3f ns, input edge at %.3f ns", seen, e->event_ns);
+    if (e->stops) {
+        stop_counting = 1;
+        stop_counted = 0;
+        stop_post_count = e->post_count;
+        stop_event_ns = record_word[1];
+    }
+}
+
+static void take_stopped(const rec_head_t *h)
+{
+    checks++;
+    stops_seen++;
+    if (!stop_counting) {
+        fail("STOPPED record at %.3f ns with no stopping TRIGGER before it", head_time(h));
+        return;
+    }
+    stop_counting = 0;
+    expect_eq("STOPPED POST_COUNT", FIELD(record_word[2], 31, 0), stop_post_count, NULL);
+    expect_eq("lane records between TRIGGER and STOPPED", stop_counted, stop_post_count, NULL);
+    expect_eq("STOPPED event time", (long long)record_word[3], (long long)stop_event_ns, NULL);
+    expect_eq("STOPPED length", h->len, HDR_OCTETS, NULL);
+}
+
+int isl_model_mode_check(void)
+{
+    int before = errors;
+    checks++;
+    if (triggers_seen != trigger_expects)
+        fail("%ld TRIGGER records, %d firings expected", triggers_seen, trigger_expects);
+    if (stop_counting) fail("a triggered stop never wrote its STOPPED record");
+    printf("MEASURE model: %ld configuration adoptions, %ld TRIGGER and %ld STOPPED records\n",
+           adoptions, triggers_seen, stops_seen);
+    return errors - before;
+}
+
 int isl_model_record_end(void)
 {
     rec_head_t h;
@@ -1321,6 +1527,7 @@ int isl_model_record_end(void)
         }
         rec->state = ST_MATCHED;
         frames_matched++;
+        if (stop_counting) stop_counted++;
         check_time(&h, rec);
         if (h.type == REC_FRAME) {
             check_frame_fields(&h, rec);
@@ -1339,6 +1546,7 @@ int isl_model_record_end(void)
         markers_seen++;
         checks++;
         if (h.len != HDR_OCTETS) fail("drop marker of %d octets", h.len);
+        if (stop_counting) stop_counted += h.source == 0 ? 1 : FIELD(record_word[2], 31, 0);
         if (h.source == 0) {
             take_builder_marker(&h);
         } else {
@@ -1347,6 +1555,7 @@ int isl_model_record_end(void)
             if (h.port != 0) fail("packer drop marker with port %d", h.port);
             add_marker(h.source, count, (long)(record_word[2] >> 32), (double)record_word[3],
                        head_time(&h));
+            if (h.source == 1) check_marker_delay(&h);
             if (verbose)
                 printf("MODEL drop marker source %d: %ld records from %llu to %llu ns\n",
                        h.source, count, (unsigned long long)record_word[3],
@@ -1357,6 +1566,14 @@ int isl_model_record_end(void)
     case REC_STEP:
         markers_seen++;
         take_step_marker(&h);
+        break;
+    case REC_TRIGGER:
+        markers_seen++;
+        take_trigger(&h);
+        break;
+    case REC_STOPPED:
+        markers_seen++;
+        take_stopped(&h);
         break;
     default:
         markers_seen++;
@@ -1505,6 +1722,10 @@ int isl_model_finish(double cutoff_fs)
     printf("MEASURE model: %ld ties, %ld unlocked, %ld late, %ld truncated by resets, %ld line "
            "events before a port took its configuration\n", ties_seen, unlocked_records,
            late_records, truncated_seen, lines_before_adoption);
+    if (markers_timed)
+        printf("MEASURE model: %ld staging markers, longest from first counted record to the "
+               "host %.1f ns (bound %.1f ns)\n", markers_timed, marker_delay_max_ns,
+               marker_bound_ns);
     if (time_samples)
         printf("MEASURE timestamp error against model: max %.4f ns, mean %.4f ns over %ld\n",
                max_time_error_ns, sum_time_error_ns / (double)time_samples, time_samples);

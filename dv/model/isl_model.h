@@ -49,6 +49,16 @@ int      isl_model_errors(void);
 int      isl_model_checks(void);
 double   isl_model_stat(int which);
 long long isl_model_tracker_count(int port, int index);
+void     isl_model_port_config_at(int port, int preempt, int snap, int filter_en,
+                                  int filter_mask, int sid_method, double key_ns);
+void     isl_model_key_frame_clear(void);
+void     isl_model_key_frame_octets(long long octets, int count);
+int      isl_model_key_of_frame(int port, int method, long long *key_lo, long long *key_hi);
+void     isl_model_sid_add(int port, long long key_lo, long long key_hi, int handle);
+void     isl_model_trigger_expect(int sequencer, double event_ns, int stops, int post_count);
+int      isl_model_mode_check(void);
+void     isl_model_host_time(double t_fs);
+void     isl_model_marker_bound(double bound_ns);
 
 /* ----------------------------------------------------------------------------
  * Helpers for the stimulus

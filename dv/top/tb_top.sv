@@ -36,6 +36,8 @@ module tb_top;
   import "DPI-C" function real isl_model_stat(int which);
   import "DPI-C" function void isl_model_strict_markers(int enable);
   import "DPI-C" function int unsigned isl_model_crc32(int unsigned crc, longint octets, int count);
+  import "DPI-C" function void isl_model_host_time(real t_fs);
+  import "DPI-C" function void isl_model_marker_bound(real bound_ns);
 
   // ---------------------------------------------------------------------------
   // Constants
@@ -595,6 +597,7 @@ module tb_top;
     int count = 0;
     bit pad_seen = 0;
     longint unsigned word0;
+    isl_model_host_time($realtime);
     while (offset < octets) begin
       int length;
       int kind;
@@ -835,14 +838,16 @@ module tb_top;
     repeat (400) @(posedge core_clk);
   endtask
 
-  // Wait until every port is quiet and the ring has stopped moving
-  // A pending staging marker waits for the next record, so one short frame
-  // follows the traffic
+  // Wait until every port is quiet and the ring has stopped moving. Where a
+  // pending staging marker waits for the next record, one short frame follows
+  // the traffic.
+  bit trailing_frame = 1;
+
   task automatic drain(real quiet_ns = 12000.0);
     while (pcs_backlog(0) + pcs_backlog(1) + pcs_backlog(2) + pcs_backlog(3) != 0)
       @(posedge core_clk);
     repeat (2000) @(posedge core_clk);
-    if (port_enable[0]) begin
+    if (trailing_frame && port_enable[0]) begin
       void'(send_express(0, 64));
       flush_frames++;
     end
@@ -1896,6 +1901,8 @@ module tb_top;
 
   `include "tb_top_corners.svh"
 
+  `include "tb_top_modes.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -1933,6 +1940,8 @@ module tb_top;
       "reset_core":   test_reset_core();
       "random":       test_random();
       "fragwrap":     test_fragwrap();
+      "modes":        test_modes();
+      "dropend":      test_dropend();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

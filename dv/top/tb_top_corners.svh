@@ -83,3 +83,51 @@
     end
     finish_test(2000);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Drops at the end of traffic
+  // ---------------------------------------------------------------------------
+  // Bound on a staging marker from its first counted record to the host: the
+  // specification's CLOSE_TIMEOUT + 1,500 core cycles from the drop decision,
+  // the longest wait in the record lane before that decision (D_rec, T_max,
+  // L_max and 8 cycles), and an allowance of the testbench for the host
+  // memory's write responses and the completion poll
+  function automatic real marker_bound_ns(int close_cycles);
+    real lane_ns = 192.0 + 2949.12 + 80.0 + 8.0 * 2.56;
+    real host_ns = 2.0 * u_mem.max_resp_delay_fs / 1.0e6 + 2000.0;
+    return real'(close_cycles + 1500) * 2.56 + lane_ns + host_ns;
+  endfunction
+
+  // Records longer than a 4 KiB buffer are dropped with nothing after them, one
+  // at a time, with an open buffer or none, and each staging marker must reach
+  // the host within the bound. No frame follows the last one.
+  task automatic test_dropend();
+    int close_cycles = 2000;
+    int rounds = 8;
+    real bound_ns;
+    void'($value$plusargs("rounds=%d", rounds));
+    default_clocks();
+    port_snap = '{16344, 16344, 16344, 16344};
+    trailing_frame = 0;
+    bring_up(1, close_cycles);
+    bound_ns = marker_bound_ns(close_cycles);
+    isl_model_marker_bound(bound_ns);
+    isl_model_strict_markers(1);
+    wait_locked(60000.0);
+    for (int n = 0; n < rounds; n++) begin
+      int port = n % PORTS;
+      // Odd rounds open a buffer first, so the marker goes ahead of its
+      // timer close
+      if (n % 2 == 1) begin
+        void'(send_express(port, 200));
+        void'(send_express(port, 300));
+      end
+      void'(send_express(port, 9000 + n));
+      while (pcs_backlog(port) != 0) @(posedge core_clk);
+      repeat (int'((bound_ns + 4000.0) / 2.56)) @(posedge core_clk);
+    end
+    drain();
+    check(isl_model_stat(2) == rounds, $sformatf("%0.0f records counted as dropped, %0d sent too long",
+                                                isl_model_stat(2), rounds));
+    finish_test(200);
+  endtask

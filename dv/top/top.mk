@@ -23,7 +23,7 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-reset-port test-top-reset-core test-top-bigrec test-top-lines \
              test-top-stall test-top-clockloss test-top-config test-top-random \
              test-top-pcapng test-top-closetable test-top-verilator test-model \
-             test-top-fragwrap
+             test-top-fragwrap test-top-modes test-top-dropend
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -99,6 +99,12 @@ test-top-reset-core:
 
 test-top-fragwrap:
 	$(call top_run,fragwrap,25,)
+
+test-top-modes:
+	$(call top_run,modes,26,+max_cycles=1500000)
+
+test-top-dropend:
+	$(call top_run,dropend,27,+max_cycles=1000000)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
