@@ -77,6 +77,19 @@ module isl_pcs_model (
     last_slot = slot + octet.size() - 1;
   endfunction
 
+  // Bursts that have not reached the pins are withdrawn, and the count is
+  // returned
+  function automatic int withdraw_unstarted();
+    int withdrawn = 0;
+    longint base = (word_index + 1) * LANES;
+    while (bursts.size() > 1 || (bursts.size() == 1 && bursts[0].slot >= base)) begin
+      void'(bursts.pop_back());
+      withdrawn++;
+    end
+    last_slot = (bursts.size() != 0) ? bursts[0].slot + bursts[0].octet.size() - 1 : base - 1;
+    return withdrawn;
+  endfunction
+
   function automatic bit idle();
     return bursts.size() == 0;
   endfunction

@@ -398,6 +398,8 @@ module tb_anl;
 
 `include "tb_anl_tests.svh"
 
+`include "tb_anl_reset.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "selftest";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -414,6 +416,7 @@ module tb_anl;
       "corr":       test_corr();
       "sid":        test_sid();
       "sid_full":   test_sid_full();
+      "reset_core": test_reset_core();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
   end

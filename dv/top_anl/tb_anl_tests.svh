@@ -658,6 +658,7 @@
         reg_write(TRG_SEQ0 + 32'h04, 1);
         reg_write(TRG_SEQ0 + 32'h08, 4);
       end
+      "reset_core": reset_settings();
       default: ;
     endcase
   endtask

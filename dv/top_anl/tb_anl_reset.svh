@@ -1,0 +1,326 @@
+// =============================================================================
+// tb_anl_reset.svh : core reset with the analysis path active
+// =============================================================================
+
+  // Phase 0 runs before the reset, phase 1 after it
+  int  reset_phase;
+  real reset_latency_ns = 1208.0;
+
+  // ---------------------------------------------------------------------------
+  // Settings taken by the apply of each bring-up
+  // ---------------------------------------------------------------------------
+  // Pair 0 (ports 0 to 1) by stream and sequence with the reset timeout, so
+  // frames are outstanding at the reset. Sequencer 0 counts FRER verdicts,
+  // 5,000 before the reset and 5 after it; sequencer 1 needs two edges of
+  // trig_in[1].
+  task automatic reset_settings();
+    reg_write(`SW_ISL_CORR_CTRL(0), `SW_ISL_CORR_CTRL_ENABLE);
+    reg_write(`SW_ISL_CORR_TIMEOUT(0), `SW_ISL_CORR_TIMEOUT_RESET);
+    reg_write(`SW_ISL_CORR_HIST_SHIFT(0), 12);
+    isl_corr_pair(0, 1, 0, `SW_ISL_CORR_TIMEOUT_RESET, 0, 12);
+    reg_write(`SW_ISL_TRG_MATCH(0, 0), `SW_ISL_TRG_MATCH_CLASS(`SW_ISL_TRG_CLASS_FRER) |
+                                       `SW_ISL_TRG_MATCH_PORTS(4'hF) | `SW_ISL_TRG_MATCH_MASK(3));
+    reg_write(`SW_ISL_TRG_COUNT(0, 0), reset_phase == 0 ? 5000 : 5);
+    reg_write(`SW_ISL_TRG_CTRL(0), `SW_ISL_TRG_CTRL_LAST(0));
+    reg_write(`SW_ISL_TRG_MATCH(1, 0), `SW_ISL_TRG_MATCH_CLASS(`SW_ISL_TRG_CLASS_TIN) |
+                                       `SW_ISL_TRG_MATCH_MASK(2));
+    reg_write(`SW_ISL_TRG_COUNT(1, 0), 2);
+    reg_write(`SW_ISL_TRG_CTRL(1), `SW_ISL_TRG_CTRL_LAST(0));
+  endtask
+
+  // The register part of the bring-up, after a core reset alone
+  task automatic reset_reconfigure();
+    int unsigned value;
+    int unsigned want = 0;
+    isl_anl_reset(verbose);
+    isl_corr_reset();
+    for (int p = 0; p < PORTS; p++) begin
+      reg_write(`SW_ISL_PORT_MAX_LEN(p), 9216);
+      reg_write(`SW_ISL_PORT_SNAP_LEN(p), 128);
+      reg_write(`SW_ISL_PORT_CTRL(p), `SW_ISL_PORT_CTRL_ENABLE | `SW_ISL_PORT_CTRL_PREEMPT |
+                                      port_role[p]);
+      isl_corr_port(p, int'(port_role[p][5:4]), int'(port_role[p][6]));
+    end
+    reset_settings();
+    apply_now();
+    reg_write(`SW_ISL_CLOSE_TIMEOUT, 2000);
+    dma_setup();
+    reg_write(`SW_ISL_DMA_CTRL, `SW_ISL_DMA_CTRL_RUN);
+    reg_write(`SW_ISL_CAPTURE_CTRL, `SW_ISL_CAPTURE_CTRL_EN);
+    host_stop = 0;
+    fork
+      host_loop();
+    join_none
+    for (int p = 0; p < PORTS; p++) want |= 1 << (`SW_ISL_STATUS_PORT_LOCKED_SHIFT + p);
+    do begin
+      repeat (100) @(posedge core_clk);
+      reg_read(`SW_ISL_STATUS, value);
+    end while ((value & want) != want && now_ns() < 80000.0);
+    check((value & want) == want, $sformatf("ports not locked after the core reset, STATUS %h",
+                                           value));
+  endtask
+
+  // Unit walks and initializations over
+  task automatic reset_wait_walks();
+    int unsigned value;
+    do begin
+      repeat (50) @(posedge core_clk);
+      reg_read(`SW_ISL_SID_STATUS, value);
+    end while (value & `SW_ISL_SID_STATUS_BUSY);
+    do begin
+      repeat (50) @(posedge core_clk);
+      reg_read(`SW_ISL_FRER_STATUS, value);
+    end while (value & `SW_ISL_FRER_STATUS_INIT);
+    do begin
+      repeat (50) @(posedge core_clk);
+      reg_read(`SW_ISL_CORR_STATUS, value);
+    end while (value & (`SW_ISL_CORR_STATUS_WALK0 | `SW_ISL_CORR_STATUS_WALK1 |
+                        `SW_ISL_CORR_STATUS_INIT));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------
+  // One rising edge of trig_in[1] in mid-cycle, high for four cycles
+  task automatic reset_tin_pulse();
+    @(posedge core_clk);
+    #(real'($urandom_range(300, 2200)) * 1000.0);
+    trig_in[1] = 1'b1;
+    repeat (4) @(posedge core_clk);
+    trig_in[1] = 1'b0;
+    repeat (4) @(posedge core_clk);
+  endtask
+
+  // Replicas of streams 1 to 4 on ports 2 and 3, both lost every 64th slot;
+  // streams 5 to 8 on port 0 with their copies on port 1 a latency later,
+  // every 50th lost
+  task automatic reset_grid(real t0, int slots, int seq_base);
+    for (int k = 0; k < slots; k++) begin
+      real at = t0 + real'(k) * GRID_NS;
+      mpacket_t replica = stream_frame(1 + k % 4, seq_base + k / 4);
+      mpacket_t tapped = stream_frame(5 + k % 4, seq_base + k / 4);
+      if (k % 64 != 7) begin
+        replica.at_ns = at;
+        void'(queue_job(2, replica));
+        replica.at_ns = at + 5.0;
+        void'(queue_job(3, replica));
+      end
+      tapped.at_ns = at;
+      void'(queue_job(0, tapped));
+      if (k % 50 != 3) begin
+        tapped.at_ns = at + reset_latency_ns;
+        void'(queue_job(1, tapped));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  // Every counter that software can read is back at zero
+  task automatic reset_check_zero(string what);
+    int unsigned value;
+    longint unsigned wide;
+    longint unsigned row[FX_FIELDS];
+    int nonzero = 0;
+
+    for (int r = 0; r < `SW_ISL_STATS_ROWS; r++) begin
+      stats_read(r, 0, wide);
+      if (wide != 0 && nonzero++ < 8) error($sformatf("%s: statistics row %0d live %0d", what, r, wide));
+      stats_read(r, 1, wide);
+      if (wide != 0 && nonzero++ < 8) error($sformatf("%s: statistics row %0d snapshot %0d", what, r, wide));
+      checks++;
+    end
+    reg_read(`SW_ISL_STATS_STATUS, value);
+    check(value == 0, $sformatf("%s: statistics STATUS %h, the snapshot armed before the reset survived",
+                                what, value));
+    reg_read(`SW_ISL_FRER_FRAMES, value);
+    check(value == 0, $sformatf("%s: FRER FRAMES %0d", what, value));
+    for (int s = 1; s <= 8; s++) begin
+      frer_read(s, 0, row);
+      for (int k = 0; k < 8; k++)
+        check(row[k] == 0, $sformatf("%s: stream %0d %s %0d", what, s, frer_names[k], row[k]));
+    end
+    for (int k = 0; k < 11; k++) begin
+      reg_read(`SW_ISL_CORR_CNT(0, k), value);
+      check(value == 0, $sformatf("%s: pair 0 %s %0d", what, corr_names[k], value));
+    end
+    for (int k = 0; k < 4; k++) begin
+      reg_read64(`SW_ISL_CORR_STAT_LIVE(0, k), wide);
+      check(wide == 0 || k == 2, $sformatf("%s: pair 0 statistic %0d is %0d", what, k, wide));
+    end
+    reg_read(TRG_STATUS, value);
+    check(value == 0, $sformatf("%s: trigger STATUS %h, a sequencer armed before the reset", what,
+                                value));
+    reg_read(TRG_FIRES, value);
+    check(value == 0, $sformatf("%s: FIRES %0d", what, value));
+    for (int p = 0; p < PORTS; p++) begin
+      for (int k = 0; k < `SW_ISL_PT_CNT_COUNT; k++) begin
+        reg_read(`SW_ISL_PT_CNT(p, k), value);
+        check(value == 0, $sformatf("%s: port %0d tracker counter %0d is %0d", what, p, k, value));
+      end
+      for (int k = 0; k < 5; k++) begin
+        reg_read(`SW_ISL_BLD_CNT(p, k), value);
+        check(value == 0, $sformatf("%s: port %0d builder counter %0d is %0d", what, p, k, value));
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      reg_read(`SW_ISL_PK_RECORDS + 4 * k, value);
+      check(value == 0, $sformatf("%s: packer counter %0d is %0d", what, k, value));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+  task automatic test_reset_core();
+    int unsigned value;
+    int edges_before[SEQS];
+    int records_before;
+    real t0;
+    real snap_ns;
+    longint snap_key;
+    bit served;
+    int analyzed;
+
+    // Phase 0: analysis running when the core reset arrives
+    port_role = '{32'h10, 32'h20, 32'h00, 32'h00};
+    reset_phase = 0;
+    bring_up();
+    sid_streams(1, 8, 4'hF);
+    for (int s = 1; s <= 8; s++) frer_command(`SW_ISL_FRER_CMD_CLEAR, s);
+    t0 = now_ns() + 3000.0;
+    reset_grid(t0, 900, 0);
+    start_traffic();
+
+    // The sequencer settings become active with the first event after the
+    // apply's key, and an arm takes the threshold then active
+    wait_until_ns(t0 + 500.0);
+    reg_write(TRG_ARM, 3);
+    reg_read(TRG_STATUS, value);
+    check(value[1:0] == 2'b11, $sformatf("trigger STATUS %h after arming", value));
+    stats_arm(longint'(t0) + 40000);
+    wait_until_ns(t0 + 5000.0);
+    reset_tin_pulse();
+
+    // Analysis state at the reset
+    wait_until_ns(t0 + 14000.0);
+    reg_read(TRG_FIRES, value);
+    check(value == 0, $sformatf("FIRES %0d before the reset, pulses %0d %0d", value,
+                                pulse_edge[0].size(), pulse_edge[1].size()));
+    reg_read(`SW_ISL_CORR_CNT(0, 8), value);
+    check(value > 0, "no frame outstanding in the correlator at the reset");
+    $display("INFO reset_core: %0d frames outstanding in pair 0 at the reset", value);
+    reg_read(`SW_ISL_FRER_FRAMES, value);
+    check(value > 0, "FRER analyzed no frame before the reset");
+    reg_read(`SW_ISL_STATS_STATUS, value);
+    check(value[1:0] == 2'b11, $sformatf("statistics STATUS %h, snapshot not scheduled", value));
+    for (int q = 0; q < 2; q++) begin
+      reg_read(`SW_ISL_TRG_STATE(q), value);
+      check(value[4], $sformatf("sequencer %0d STATE %h, not armed before the reset", q, value));
+    end
+    foreach (edges_before[q]) edges_before[q] = pulse_edge[q].size();
+    records_before = ring.size();
+    host_stop = 1;
+    repeat (300) @(posedge core_clk);
+
+    // Core reset alone with frames on every port. Bursts that have not
+    // started are withdrawn, so no mPacket starts while the reset values
+    // cross to the receivers, except one on port 2 placed at the first cycle
+    // after the reset ends.
+    core_rst_n <= 1'b0;
+    for (int p = 0; p < PORTS; p++) jobs[p].delete();
+    void'(u_pcs0.withdraw_unstarted());
+    void'(u_pcs1.withdraw_unstarted());
+    void'(u_pcs2.withdraw_unstarted());
+    void'(u_pcs3.withdraw_unstarted());
+    begin
+      mpacket_t first = stream_frame(1, 60000);
+      first.at_ns = now_ns() + 23.0 * PERIOD_NS;
+      void'(send_mpacket(2, first));
+    end
+    repeat (20) @(posedge core_clk);
+    core_rst_n <= 1'b1;
+    core_release_fs = $realtime + 7.0 * CORE_PERIOD;
+    repeat (3) @(posedge core_clk);
+
+    // A read in the first cycle after the reset
+    s_axil_araddr  <= `SW_ISL_ID;
+    s_axil_arvalid <= 1'b1;
+    s_axil_rready  <= 1'b1;
+    @(posedge core_clk);
+    served = s_axil_arready;
+    s_axil_arvalid <= 1'b0;
+    while (!s_axil_rvalid) @(posedge core_clk);
+    check(served, "read in the first cycle after the core reset was not accepted");
+    check(s_axil_rdata == `SW_ISL_ID_VALUE, $sformatf("ID reads %h after the reset", s_axil_rdata));
+    s_axil_rready <= 1'b0;
+
+    // Frames on every port while the port registers hold their reset values
+    reset_grid(now_ns() + 1000.0, 100, 50000);
+
+    // Phase 0 checks: nothing survives, nothing fires
+    reset_wait_walks();
+    reset_tin_pulse();
+    wait_ns(3000.0);
+    foreach (edges_before[q])
+      check(pulse_edge[q].size() == edges_before[q],
+            $sformatf("trig_out[%0d] pulsed after the core reset", q));
+    reg_read(`SW_ISL_TIN_COUNT(1), value);
+    check(value == 1, $sformatf("TIN_COUNT1 %0d, one edge since the reset", value));
+    drain_ports(2000.0);
+    reset_check_zero("after the core reset");
+    wait_until_ns(45000.0);
+    reg_read(`SW_ISL_STATS_STATUS, value);
+    check(value == 0, $sformatf("statistics STATUS %h past the snapshot time armed before the reset",
+                                value));
+    check(ring.size() == records_before, $sformatf("%0d records after the core reset with capture off",
+                                                  ring.size() - records_before));
+
+    // Phase 1: counting from zero against models that start with the reset
+    reset_phase = 1;
+    reset_reconfigure();
+    reset_wait_walks();
+    sid_streams(1, 8, 4'hF);
+    for (int s = 1; s <= 8; s++) frer_command(`SW_ISL_FRER_CMD_CLEAR, s);
+    foreach (edges_before[q]) edges_before[q] = pulse_edge[q].size();
+    t0 = now_ns() + 3000.0;
+    reset_grid(t0, 900, 1000);
+    snap_ns = t0 + 450.5 * GRID_NS;
+    snap_key = longint'(snap_ns);
+    stats_arm(snap_key);
+    start_traffic();
+    wait_until_ns(t0 + 500.0);
+    reg_write(TRG_ARM, 1);
+    reset_tin_pulse();
+    wait_until_ns(snap_ns + 500.0);
+    stats_wait_complete("snapshot after the reset");
+    reset_tin_pulse();
+    drain_ports(3000.0);
+
+    isl_stats_key(snap_key);
+    void'(isl_stats_run());
+    check(isl_stats_margin_ns() > 3.0, $sformatf("stimulus: an end event %0.2f ns from the key",
+                                                isl_stats_margin_ns()));
+    stats_compare(1, "snapshot after the reset");
+    stats_compare(0, "live after the reset");
+    isl_frer_snap_key(snap_key);
+    analyzed = isl_frer_run();
+    for (int s = 1; s <= 8; s++) frer_compare(s, 0, "FRER after the reset");
+    for (int s = 1; s <= 8; s++) frer_compare(s, 1, "FRER snapshot after the reset", 1);
+    reg_read(`SW_ISL_FRER_FRAMES, value);
+    check(value == analyzed, $sformatf("FRER FRAMES %0d, model %0d", value, analyzed));
+    void'(isl_corr_run(now_ns() - 2000.0));
+    corr_check();
+
+    reg_read(TRG_FIRES, value);
+    check(value == 1, $sformatf("FIRES %0d, one arm of sequencer 0 after the reset", value));
+    check(pulse_edge[0].size() == edges_before[0] + 1,
+          $sformatf("trig_out[0] pulsed %0d times after one arm", pulse_edge[0].size() - edges_before[0]));
+    check(pulse_edge[1].size() == edges_before[1], "trig_out[1] pulsed without an arm after the reset");
+    reg_read(`SW_ISL_TIN_COUNT(1), value);
+    check(value == 3, $sformatf("TIN_COUNT1 %0d, three edges since the reset", value));
+    $display("MEASURE %s: %0d analyzed frame ends after the reset, pair 0 %0d samples", test_name,
+             analyzed, isl_corr_expect(0, CX_COUNT));
+    finish_test(600);
+  endtask
