@@ -243,6 +243,9 @@ static long      last_seq[PORTS];
 static long      last_seq_index[PORTS];
 static int       seq_valid[PORTS];
 
+/* builder markers may be dropped by the packer */
+static int              builder_markers_hidden;
+
 /* staging marker arrival */
 static double           host_time_fs;
 static double           marker_bound_ns;
@@ -368,6 +371,7 @@ void isl_model_init(int verbosity)
     late_records = unlocked_records = ties_seen = truncated_seen = lines_before_adoption = 0;
     memset(filtered_count, 0, sizeof filtered_count);
     memset(tracker_count, 0, sizeof tracker_count);
+    builder_markers_hidden = 0;
     host_time_fs = marker_bound_ns = marker_delay_max_ns = 0.0;
     markers_timed = 0;
     memset(pending_cfg, 0, sizeof pending_cfg);
@@ -1010,8 +1014,9 @@ static void check_order(const rec_head_t *h)
                      h->epoch);
             else if (h->ns == last_ns && h->frac == last_frac && h->type != REC_STEP &&
                      h->type != REC_TRIGGER && h->type != REC_STOPPED) {
+                /* A late item takes the lane's last key, whatever its port */
                 ties_seen++;
-                if (h->port <= last_port)
+                if (h->port <= last_port && !h->late)
                     fail("tie order: port %d after port %d at %llu ns", h->port, last_port,
                          (unsigned long long)h->ns);
             }
@@ -1346,19 +1351,33 @@ static void add_marker(int source, long count, long octets, double first_ns, dou
     marker_count++;
 }
 
-/* A builder marker stands for the port's next records in time order */
+/* A builder marker stands for the port's records from its time less its span
+   up to its time. Records of the port before that span were lost elsewhere. */
 static void take_builder_marker(const rec_head_t *h)
 {
     port_queue_t *q = &queue[h->port];
     long count = FIELD(record_word[2], 31, 0);
     long octets = (long)(record_word[2] >> 32);
+    double window = tolerance_ns + 1.0;
+    double last_ns = head_time(h) - calibration_ns;
+    double first_ns = last_ns - (double)(record_word[3] >> 32);
     long taken = 0;
     long wirelen = 0;
     double last = 0.0;
     checks++;
     while (q->head < q->count && taken < count) {
-        exp_rec_t *rec = &q->rec[q->head++];
-        if (rec->state != ST_PENDING) continue;
+        exp_rec_t *rec = &q->rec[q->head];
+        if (rec->state != ST_PENDING) {
+            q->head++;
+            continue;
+        }
+        if (!h->unlocked && rec->linear_ns < first_ns - window) {
+            rec->state = rec->excusable ? ST_EXCUSED : ST_MISSING;
+            q->head++;
+            continue;
+        }
+        if (!h->unlocked && rec->linear_ns > last_ns + window) break;
+        q->head++;
         if (rec->excusable) {
             rec->state = ST_EXCUSED;
             continue;
@@ -1584,13 +1603,29 @@ int isl_model_record_end(void)
     return errors - errors_before;
 }
 
+/* A builder marker that the packer drops counts with its own time, the last
+   of the records it stands for, so a packer marker can count records from
+   before its first time. Where that can happen, a missing record is covered
+   by a marker whose span, extended back to the end of the marker before it,
+   holds it. */
+void isl_model_builder_markers_dropped(int possible) { builder_markers_hidden = possible; }
+
 static int covered_by_marker(const exp_rec_t *rec)
 {
+    double t = rec->linear_ns + calibration_ns;
+    double margin = tolerance_ns + 1.0;
     int m;
-    for (m = 0; m < marker_count; m++)
-        if (rec->linear_ns + calibration_ns >= markers[m].first_ns - tolerance_ns - 1.0 &&
-            rec->linear_ns + calibration_ns <= markers[m].last_ns + tolerance_ns + 1.0)
-            return 1;
+    int k;
+    for (m = 0; m < marker_count; m++) {
+        double from = markers[m].first_ns;
+        if (builder_markers_hidden) {
+            from = -1.0e30;
+            for (k = 0; k < marker_count; k++)
+                if (markers[k].last_ns < markers[m].first_ns && markers[k].last_ns > from)
+                    from = markers[k].last_ns;
+        }
+        if (t >= from - margin && t <= markers[m].last_ns + margin) return 1;
+    }
     return 0;
 }
 
@@ -1803,6 +1838,12 @@ double isl_model_stat(int which)
     case 10: return (double)filtered_count[2];
     case 11: return (double)filtered_count[3];
     case 12: return (double)builder_dropped;
+    case 13: {
+        double octets = 0.0;
+        int m;
+        for (m = 0; m < marker_count; m++) octets += (double)markers[m].octets;
+        return octets;
+    }
     default: return 0.0;
     }
 }

@@ -59,6 +59,7 @@ void     isl_model_trigger_expect(int sequencer, double event_ns, int stops, int
 int      isl_model_mode_check(void);
 void     isl_model_host_time(double t_fs);
 void     isl_model_marker_bound(double bound_ns);
+void     isl_model_builder_markers_dropped(int possible);
 
 /* ----------------------------------------------------------------------------
  * Helpers for the stimulus

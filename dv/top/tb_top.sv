@@ -1263,18 +1263,24 @@ module tb_top;
     finish_test(1000);
   endtask
 
-  // A receive clock stops in mid-frame for 10 us, so the core closes the
-  // mPacket as truncated, and reception resumes at the next /S/
+  // A receive clock stops in mid-frame for 10 us, three times, so the core
+  // closes the mPacket as truncated. The idles after the clock returns end
+  // the cut frame, and every mPacket after the cut is recorded. The first
+  // /S/ after each cut is on the cut frame's own lane, four lanes after it
+  // and seven lanes after it.
   task automatic test_clockloss();
-    longint slot;
-    real stop_fs;
+    int cuts = 3;
+    int lane_after[3] = '{0, 4, 7};
     default_clocks();
     bring_up();
     wait_locked(60000.0);
     isl_model_allow_unlocked(1);
     fork
-      traffic_all(30000.0, 4'b1011);
-      begin
+      traffic_all(45000.0, 4'b1011);
+      for (int cut = 0; cut < cuts; cut++) begin
+        longint slot;
+        longint next;
+        real stop_fs;
         for (int n = 0; n < 20; n++) void'(send_express(2, 64 + 50 * n));
         while (pcs_backlog(2) != 0) @(posedge core_clk);
         slot = send_express(2, 1518);
@@ -1287,12 +1293,11 @@ module tb_top;
         $display("INFO port 2 clock stopped from %0.0f to %0.0f ns", stop_fs / 1.0e6,
                  $realtime / 1.0e6);
 
-        // The receiver is still inside the cut frame, so a /T/ ends it
-        sym_octet.delete();
-        sym_ctrl.delete();
-        put_ctrl(`ISL_CC_TERM);
-        void'(send_next(2, 16));
-        repeat (300) @(posedge core_clk);
+        next = pcs_next_free(2) + IFG_SLOTS;
+        next = send_express(2, 64, 0,
+                            IFG_SLOTS + int'((slot + lane_after[cut] - next) % 8 + 8) % 8);
+        $display("INFO cut frame /S/ on lane %0d, first /S/ after the cut on lane %0d", slot % 8,
+                 next % 8);
         for (int n = 0; n < 20; n++) void'(send_express(2, 64 + 50 * n));
       end
     join
@@ -1300,9 +1305,9 @@ module tb_top;
     begin
       int unsigned value;
       reg_read(`SW_ISL_BLD_CNT(2, `SW_ISL_BLD_CNT_TRUNCATED), value);
-      check(value == 1, $sformatf("BLD_TRUNCATED(2) is %0d after a clock stop", value));
+      check(value == cuts, $sformatf("BLD_TRUNCATED(2) is %0d after %0d clock stops", value, cuts));
     end
-    check(isl_model_stat(7) == 1, $sformatf("%0.0f truncated records", isl_model_stat(7)));
+    check(isl_model_stat(7) == cuts, $sformatf("%0.0f truncated records", isl_model_stat(7)));
     finish_test(1000);
   endtask
 
@@ -1942,6 +1947,7 @@ module tb_top;
       "fragwrap":     test_fragwrap();
       "modes":        test_modes();
       "dropend":      test_dropend();
+      "dropmix":      test_dropmix();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

@@ -131,3 +131,86 @@
                                                 isl_model_stat(2), rounds));
     finish_test(200);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Builder drop markers dropped in staging
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function void isl_model_builder_markers_dropped(int possible);
+
+  // Line events every third word on every port, faster than the record lane
+  // takes them, so the builders drop records and write their own markers
+  task automatic line_storm(int port, real until_fs);
+    int n = 0;
+    while ($realtime < until_fs) begin
+      while (pcs_backlog(port) > 6) @(posedge core_clk);
+      if (n % 2 == 0) compose_error_run(8);
+      else compose_ordered_set(n % 4 == 1 ? 24'h010000 : 24'h020000, 2);
+      send_line(port);
+      n++;
+    end
+  endtask
+
+  // The host memory stops taking beats under the storm, as in the stall
+  // test, so staging fills and the packer drops builder markers with the
+  // records around them. Each dropped builder marker must count as the
+  // records it stands for. Staging admits nothing while the memory is
+  // stopped, so the bound on a staging marker does not apply here.
+  task automatic test_dropmix();
+    int unsigned value;
+    int unsigned builder_drops = 0;
+    real until_fs;
+    default_clocks();
+    trailing_frame = 0;
+    bring_up();
+    isl_model_builder_markers_dropped(1);
+    wait_locked(60000.0);
+
+    // Every port takes its configuration with an mPacket first
+    for (int p = 0; p < PORTS; p++) void'(send_express(p, 64));
+    repeat (400) @(posedge core_clk);
+
+    u_mem.accept_percent = 0;
+    u_mem.aw_accept_percent = 0;
+    $display("INFO dropmix: host memory stopped at %0.0f ns", $realtime / 1.0e6);
+    until_fs = $realtime + 20000.0e6;
+    fork
+      line_storm(0, until_fs);
+      line_storm(1, until_fs);
+      line_storm(2, until_fs);
+      line_storm(3, until_fs);
+    join
+
+    // The builders write their markers once the lane has drained their
+    // record buffers, about 21 us after the storm, and staging must still be
+    // full then
+    repeat (12000) @(posedge core_clk);
+    u_mem.accept_percent = 80;
+    u_mem.aw_accept_percent = 80;
+    $display("INFO dropmix: host memory resumed at %0.0f ns", $realtime / 1.0e6);
+    drain();
+
+    // Drops by the builders that no builder marker in the ring shows were
+    // counted in packer markers
+    for (int p = 0; p < PORTS; p++) begin
+      reg_read(`SW_ISL_BLD_CNT(p, `SW_ISL_BLD_CNT_DROPS), value);
+      builder_drops += value;
+    end
+    $display("MEASURE dropmix: %0d records dropped by the builders, %0.0f of them in builder markers in the ring, %0.0f records in packer markers",
+             builder_drops, isl_model_stat(12), isl_model_stat(2) - isl_model_stat(12));
+    check(builder_drops > isl_model_stat(12),
+          "no builder marker was dropped in staging, so the case was not exercised");
+    reg_read(`SW_ISL_PK_DROPS, value);
+    check(value == isl_model_stat(2) - isl_model_stat(12),
+          $sformatf("PK_DROPS %0d, packer markers count %0.0f", value,
+                    isl_model_stat(2) - isl_model_stat(12)));
+
+    // A line event's record is 32 octets and its WIRELEN 0, so only the
+    // records that the packer dropped itself add octets
+    reg_read(`SW_ISL_PK_DROP_OCTETS, value);
+    check(value == isl_model_stat(13) &&
+          real'(value) == 32.0 * (isl_model_stat(2) - isl_model_stat(12) - builder_drops),
+          $sformatf("PK_DROP_OCTETS %0d, packer markers hold %0.0f octets, expected %0.0f", value,
+                    isl_model_stat(13),
+                    32.0 * (isl_model_stat(2) - isl_model_stat(12) - builder_drops)));
+    finish_test(1000);
+  endtask

@@ -23,7 +23,7 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-reset-port test-top-reset-core test-top-bigrec test-top-lines \
              test-top-stall test-top-clockloss test-top-config test-top-random \
              test-top-pcapng test-top-closetable test-top-verilator test-model \
-             test-top-fragwrap test-top-modes test-top-dropend
+             test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -105,6 +105,9 @@ test-top-modes:
 
 test-top-dropend:
 	$(call top_run,dropend,27,+max_cycles=1000000)
+
+test-top-dropmix:
+	$(call top_run,dropmix,28,)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
