@@ -11,8 +11,8 @@ specifications of the analysis units, before their results were joined at the
 top level. Each finding below is a case that failed on the plan, with its
 severity, the fix or the reason for none, and the test or run that covers it.
 A test named ``unit/X`` is ``make test-unit-X``, ``integ/X`` is
-``make test-integ-X``, ``top/X`` is ``make test-top-X`` and ``trig/X`` is
-``make test-trig-X``.
+``make test-integ-X``, ``top/X`` is ``make test-top-X``, ``trig/X`` is
+``make test-trig-X`` and ``anl/X`` is ``make test-anl-X``.
 
 The following table lists the findings of the first review.
 
@@ -74,7 +74,7 @@ The following table lists the findings of the first review.
      - A one-sided reset of the receive FIFO replays stale words
      - serious
      - The FIFO takes both resets, each carried to the other side by a reset synchronizer, so both pointers are zero before either side restarts
-     - ``unit/async_fifo`` (each reset alone in traffic), ``integ/smoke``, ``top/reset-port``, ``top/reset-core``
+     - ``unit/async_fifo`` (each reset alone in traffic), ``integ/smoke``, ``top/reset-port``, ``top/reset-core``, ``anl/reset-core`` (a core reset alone with the analysis units busy)
    * - DR-11
      - FRER overloads with bunched events
      - serious
@@ -178,7 +178,7 @@ The following table lists the findings of the third review.
      - Events stamped up to the core's uptime in the future after a core reset block a lane queue
      - moderate
      - An event stamped after the core time of its arrival is raised and marked late
-     - ``unit/event_lane``. No top-level test with a core reset alone
+     - ``unit/event_lane``, ``anl/reset-core`` (a core reset alone with events in FRER and the lanes, nothing fired or counted from before it)
    * - R3-6
      - FRER forwarding has no source four issues ahead
      - moderate
@@ -213,7 +213,7 @@ The following table lists the findings of the third review.
      - The record builder and the parser adopt an at-once apply at different mPackets
      - minor
      - One adoption rule at the take cycle in the parser, tracker and record builder
-     - ``unit/record_builder`` (filter on comparators applied at once around the take), ``unit/hdr_parser``
+     - ``unit/record_builder`` (filter on comparators applied at once around the take), ``unit/hdr_parser``, ``top/modes`` (preemption, snap, filter and stream method applied at a key under traffic)
    * - R3-13
      - The TRIGGER record's fire time uses the event's epoch
      - minor

@@ -86,7 +86,18 @@ non-decreasing in (epoch, time), with equal keys in ascending port order.
 Builder drop markers take the port's next expected records, packer drop markers
 are collected, and at the end every expected record that is neither matched
 nor lost to a reset must lie within a packer marker, and the counts must agree.
-Time-step markers are checked for epoch, instant and offset change.
+Time-step markers are checked for epoch, instant and offset change. A
+staging marker is also timed from its first counted record to the completion
+that brings it to the host, against the bound of section 8.4 of the interface
+specification plus the lane wait of section 7.3 and an allowance for the host
+memory's responses and the completion poll.
+
+Port settings applied at a key take effect in the model at the first mPacket
+of the port whose first-octet time is at or above the key, and the stimulus
+keeps every ``/S/`` out of the span from 150 ns before the key to 450 ns after
+it. TRIGGER and STOPPED records are matched with the trigger input edges that
+the test made, and the lane records between a stopping TRIGGER record and its
+STOPPED record must number POST_COUNT.
 
 The interface specification fixes the time that a counter value stands for
 only to within one core cycle. The model therefore takes the difference between
@@ -159,9 +170,11 @@ Target                     What it checks                                      C
 ``test-top-stall``         host memory stops taking beats for 25.6 us at line  staging drops,
                            rate, drops counted by the packer and not by the    exactly once
                            builders
-``test-top-clockloss``     a receive clock stops for 10 us in mid-frame, the   truncation,
-                           frame is closed as truncated and reception resumes  exactly once
-                           after a ``/T/``
+``test-top-clockloss``     a receive clock stops for 10 us in mid-frame three  truncation,
+                           times, the frame is closed as truncated, the PCS    exactly once
+                           resumes with idles and the next ``/S/`` on three
+                           lanes relative to the cut frame's, every later
+                           frame recorded
 ``test-top-config``        capture filter with two masks, latency              capture filter,
                            compensation of 0.5 to 1,000 ns, maximum length     timestamps
                            1,000 with giants, 20 % errors, BLD_FILTERED
@@ -178,6 +191,29 @@ Target                     What it checks                                      C
 ``test-top-verilator``     the testbench built with Verilator and run on       second simulator
                            smoke, bufends, timer and closetable, the timer
                            ring decoded by tshark
+``test-top-fragwrap``      fragment counts wrapping from 3 to 0 on every       corner case,
+                           port between line-rate traffic, whole, with the     preemption tracker
+                           continuation after or before the wrap missing,
+                           with two wraps and with the final fragment
+                           missing, FRAG_BREAK and the tracker bits of every
+                           record and the tracker counters against the model
+``test-top-modes``         three applies at keys 10 us ahead of line-rate      run-time modes,
+                           traffic, each setting every port's role,            adoption
+                           preemption handling, snap length, filter and
+                           stream method (with keys of every method in the
+                           stream table), APPLY_KEY and ROLE_STATUS after
+                           each, capture mode from continuous to filtered to
+                           a triggered stop on a trigger input with
+                           POST_COUNT and back to continuous
+``test-top-dropend``       records longer than a 4 KiB buffer dropped with     staging drops,
+                           nothing after them, with a buffer open or none,     exactly once
+                           every staging marker counted exactly and at the
+                           host within the bound, no frame after the last
+``test-top-dropmix``       line events every third word on four ports while    builder markers
+                           the host memory takes nothing for 50 us, so the     dropped in staging,
+                           builders drop and the packer drops their markers,   exactly once
+                           each counted as the records it stands for,
+                           PK_DROPS and PK_DROP_OCTETS against the markers
 ``test-model``             the analysis model against hand-computed cases      environment
                            (CRC-64 check value, hashes, fragment-count wrap)
 =========================  ==================================================  ==================
@@ -235,6 +271,15 @@ Target                          What it checks
 ``test-anl-sid``                16,384 keys, 4,096 streams on all four ports, every
                                 frame record's handle
 ``test-anl-sid-full``           a bucket pair filled to refusal
+``test-anl-reset-core``         a core reset alone with FRER verdicts in flight,
+                                two sequencers armed and counting, 55 frames
+                                outstanding in the correlator and a snapshot
+                                scheduled; a read and an mPacket at the first
+                                cycle after it; no firing, every counter of the
+                                statistics, FRER, correlator, tracker, builders,
+                                packer and sequencers at 0; then statistics with a
+                                snapshot, FRER and the correlator against models
+                                started at the reset, one firing for one arm
 ==============================  =====================================================
 
 The worst-case phase of ``test-top-throughput`` sends 60 us of 65-octet express
@@ -270,10 +315,17 @@ Runt threshold per kind (5.6 says below 64, 6.3 says  below 64 octets for every 
 the minimum for its kind)
 Does STEP_OFFSET hold the change or the new offset    the change D of section 4.2
 Which mPackets take the old configuration right       those before the reset apply reaches the receiver
-after a core reset                                    may be captured, so they may be lost or counted
+after a core reset                                    may be captured, so they may be lost or counted.
+                                                      ``test-anl-reset-core`` withdraws every burst not
+                                                      yet at the pins when the reset starts
 How long an applied word takes to reach the receive   up to 200 ns, so mPackets that start in that time
-domain after its key (an mPacket that starts before   after the key may miss it
-it arrives takes neither word, 5.8)
+domain after its key (an mPacket that starts before   after the key may miss it. ``test-top-modes`` starts
+it arrives takes neither word, 5.8)                   no mPacket from 150 ns before a key to 450 ns after
+Which records a dropped builder marker stands for in  the port's records from its time less its span
+time, for the model's check that a missing record     (word 3) to its time. A packer marker that counted
+lies in a drop marker                                 one may hold records from before its first time, so
+                                                      in ``test-top-dropmix`` a marker's span reaches back
+                                                      to the end of the marker before it
 ====================================================  ====================================================
 
 2.3 Unit testbenches
@@ -450,13 +502,22 @@ Target                        Result  Figures
 ``test-top-bigrec``           pass    4 records counted by staging markers
 ``test-top-lines``            pass    32 line events, 4 before configuration not reported
 ``test-top-stall``            pass    2,656 records dropped by the packer, none by the builders
-``test-top-clockloss``        pass    one truncated record, BLD_TRUNCATED 1, no other loss
+``test-top-clockloss``        pass    three truncated records, BLD_TRUNCATED 3, no other loss
 ``test-top-config``           pass    136 and 175 mPackets filtered as the model counts
 ``test-top-random``           pass    seeds 21, 22 and 23, design from a random start state
 ``test-top-pcapng``           pass    154 frames written, 154 decoded by tshark
 ``test-top-closetable``       pass    64 bursts outstanding at most, 105 of 105 buffers closed by
                                       the timer, 2,237 drops all in 3 staging markers
 ``test-top-verilator``        pass    smoke, bufends, timer and closetable under Verilator
+``test-top-fragwrap``         pass    4 FRAG_COUNT decisions a port, 1,160 records, the tracker
+                                      counters of every port equal to the model's
+``test-top-modes``            pass    12 adoptions across 3 applies, 1,176 records checked,
+                                      POST_COUNT 114 between TRIGGER and STOPPED, 71 records in
+                                      the stop marker
+``test-top-dropend``          fail    this release's packer holds the marker of the last drop
+                                      until a later record is kept (3.1)
+``test-top-dropmix``          fail    this release's packer counts each dropped builder marker
+                                      as one record and holds the last marker (3.1)
 ``test-trig-ontime``          pass    80 edges, each in its exact cycle
 ``test-trig-latency``         pass    worst decision 88.5 ns in every class; a gate closed at the
                                       first data octet is timed with its DATA entry's other decisions
@@ -475,6 +536,9 @@ Target                        Result  Figures
 ``test-anl-corr``             pass    1,585 and 1,600 latency samples, 198 timeouts
 ``test-anl-sid``              pass    16,384 keys, every frame record's handle
 ``test-anl-sid-full``         pass    ninth key of a bucket pair refused with FULL
+``test-anl-reset-core``       pass    55 frames outstanding at the reset, every counter 0 after
+                                      it, then 3,554 analyzed frame ends and 882 latency samples
+                                      against the models, one firing
 ============================  ======  ==========================================================
 
 The following table gives the timestamp agreement of identical frames, as the
@@ -504,6 +568,10 @@ Test                       Issue
 ``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
                            takes up to 8 cycles there, so the decision comes up to
                            106 ns after the deciding octet
+``test-top-dropend``       a pending staging marker is written only ahead of the next kept
+                           record, which the specification no longer allows (8.4)
+``test-top-dropmix``       a builder drop marker that the packer drops is counted as one
+                           record, not as the records it counts (8.4, 8.8)
 =========================  ================================================================
 
 3.2 Verilator and random start state
@@ -541,6 +609,15 @@ Layout, gate-level simulation,         not set up
 equivalence of the synthesized design
 Comparators, gate lists and PT_GATE    checked at unit level and in ``tb_trig``, but no
 in the record checks of ``tb_top``     ``tb_top`` test programs them
-A core reset alone with events in      checked in the event lane's unit test only
-flight
+A core reset alone with events in      ``test-anl-reset-core``, but not in ``tb_trig``, where
+flight                                 gate lists and the event lane's own counts would be
+                                       checked
+A port reset alone in mid-frame with   checked for the capture path only
+gate lists, an open preemptable frame  (``test-top-reset-port``)
+and FRER streams on that port
+A backward step with frames in flight  steps are checked in ``test-top-step`` (capture),
+while gate lists, triggers and FRER    ``test-trig-step`` and ``test-anl-stats`` apart, never
+run                                    all together
+Octets of each packer marker that      ``test-top-dropmix`` checks the record counts and
+counts dropped builder markers         PK_DROPS, not the octets of each marker
 =====================================  ==========================================================
