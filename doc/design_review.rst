@@ -178,7 +178,7 @@ The following table lists the findings of the third review.
      - Events stamped up to the core's uptime in the future after a core reset block a lane queue
      - moderate
      - An event stamped after the core time of its arrival is raised and marked late
-     - ``unit/event_lane``, ``anl/reset-core`` (a core reset alone with events in FRER and the lanes, nothing fired or counted from before it)
+     - ``unit/event_lane``, ``anl/reset-core`` and ``trig/reset-core`` (a core reset alone with events in FRER and the lanes, nothing fired or counted from before it)
    * - R3-6
      - FRER forwarding has no source four issues ahead
      - moderate

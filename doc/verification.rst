@@ -247,6 +247,12 @@ Target                          What it checks
 ``test-trig-stop-axierr``       triggered stop with an AXI error in flight
 ``test-trig-latcomp-lane``      latency compensation at the event lane's limit
 ``test-trig-latcomp-marker``    latency compensation at the TRIGGER marker's limit
+``test-trig-reset-core``        a core reset alone with a gate list running, closed-gate
+                                events counted by one armed sequencer and a trigger
+                                input edge by another; a read in the first cycle after
+                                it, no firing from either arm, no gate list running,
+                                the trigger and event lane counters at 0; then one
+                                firing for one arm against a model started at the reset
 ==============================  =====================================================
 
 The following table lists the analysis tests of ``tb_anl``.
@@ -609,9 +615,6 @@ Layout, gate-level simulation,         not set up
 equivalence of the synthesized design
 Comparators, gate lists and PT_GATE    checked at unit level and in ``tb_trig``, but no
 in the record checks of ``tb_top``     ``tb_top`` test programs them
-A core reset alone with events in      ``test-anl-reset-core``, but not in ``tb_trig``, where
-flight                                 gate lists and the event lane's own counts would be
-                                       checked
 A port reset alone in mid-frame with   checked for the capture path only
 gate lists, an open preemptable frame  (``test-top-reset-port``)
 and FRER streams on that port

@@ -589,6 +589,8 @@ module tb_trig;
 
 `include "tb_trig_tests.svh"
 
+`include "tb_trig_reset.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ontime";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -609,6 +611,7 @@ module tb_trig;
       "stop":      test_stop(0);
       "stop_axierr": test_stop(1);
       "latcomp":   test_latcomp();
+      "reset_core": test_reset_core();
       default:     $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(100);

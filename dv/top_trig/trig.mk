@@ -15,7 +15,8 @@ trig_run = mkdir -p $(BUILD)/top_trig/$(or $(4),$(1)) && $(SIM_RUN) $(BUILD)/top
 
 TRIG_TESTS := test-trig-selftest test-trig-ontime test-trig-latency test-trig-midframe \
               test-trig-window test-trig-tin test-trig-late test-trig-step test-trig-stop \
-              test-trig-stop-axierr test-trig-latcomp-lane test-trig-latcomp-marker
+              test-trig-stop-axierr test-trig-latcomp-lane test-trig-latcomp-marker \
+              test-trig-reset-core
 
 .PHONY: $(TRIG_TESTS) test-trig
 
@@ -60,3 +61,6 @@ test-trig-latcomp-lane:
 
 test-trig-latcomp-marker:
 	$(call trig_run,latcomp,41,+latcomp=5832704,latcomp_marker)
+
+test-trig-reset-core:
+	$(call trig_run,reset_core,42,)
