@@ -173,7 +173,7 @@ The following table lists the findings of the third review.
      - A port reset between fragments leaves the tracker's frame open, so a breaking continuation completes a frame with a pre-reset start time
      - moderate
      - The tracker takes the receive FIFO's port reset and closes its frame
-     - ``unit/preempt_tracker`` (port reset in the gap, in a continuation and in a preempting express frame)
+     - ``unit/preempt_tracker`` (port reset in the gap, in a continuation and in a preempting express frame), ``top/reset-open`` (a port reset in a preempting express frame on every port)
    * - R3-5
      - Events stamped up to the core's uptime in the future after a core reset block a lane queue
      - moderate

@@ -209,6 +209,10 @@ Target                     What it checks                                      C
                            nothing after them, with a buffer open or none,     exactly once
                            every staging marker counted exactly and at the
                            host within the bound, no frame after the last
+``test-top-reset-open``    each port reset alone inside an express frame       DR-10, R3-4
+                           while a preempted frame is open, its continuation
+                           at the first word after the reset, FRAG_BREAK,
+                           CONT_NO_OPEN and ABANDONED each rising by one
 ``test-top-dropmix``       line events every third word on four ports while    builder markers
                            the host memory takes nothing for 50 us, so the     dropped in staging,
                            builders drop and the packer drops their markers,   exactly once
@@ -524,6 +528,8 @@ Target                        Result  Figures
                                       until a later record is kept (3.1)
 ``test-top-dropmix``          fail    this release's packer counts each dropped builder marker
                                       as one record and holds the last marker (3.1)
+``test-top-reset-open``       pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
+                                      1,307 records, no loss
 ``test-trig-ontime``          pass    80 edges, each in its exact cycle
 ``test-trig-latency``         pass    worst decision 88.5 ns in every class; a gate closed at the
                                       first data octet is timed with its DATA entry's other decisions
@@ -542,6 +548,8 @@ Target                        Result  Figures
 ``test-anl-corr``             pass    1,585 and 1,600 latency samples, 198 timeouts
 ``test-anl-sid``              pass    16,384 keys, every frame record's handle
 ``test-anl-sid-full``         pass    ninth key of a bucket pair refused with FULL
+``test-trig-reset-core``      pass    no firing and counters at 0 after the reset, then one
+                                      TRIGGER record for one arm
 ``test-anl-reset-core``       pass    55 frames outstanding at the reset, every counter 0 after
                                       it, then 3,554 analyzed frame ends and 882 latency samples
                                       against the models, one firing
@@ -615,9 +623,9 @@ Layout, gate-level simulation,         not set up
 equivalence of the synthesized design
 Comparators, gate lists and PT_GATE    checked at unit level and in ``tb_trig``, but no
 in the record checks of ``tb_top``     ``tb_top`` test programs them
-A port reset alone in mid-frame with   checked for the capture path only
-gate lists, an open preemptable frame  (``test-top-reset-port``)
-and FRER streams on that port
+A port reset alone in mid-frame with   checked for the capture path and the tracker
+gate lists and FRER streams on that    (``test-top-reset-port``, ``test-top-reset-open``),
+port                                   with no gate list or FRER stream on the port
 A backward step with frames in flight  steps are checked in ``test-top-step`` (capture),
 while gate lists, triggers and FRER    ``test-trig-step`` and ``test-anl-stats`` apart, never
 run                                    all together

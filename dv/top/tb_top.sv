@@ -1948,6 +1948,7 @@ module tb_top;
       "modes":        test_modes();
       "dropend":      test_dropend();
       "dropmix":      test_dropmix();
+      "reset_open":   test_reset_open();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

@@ -214,3 +214,78 @@
                     32.0 * (isl_model_stat(2) - isl_model_stat(12) - builder_drops)));
     finish_test(1000);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Port reset with a preemptable frame open
+  // ---------------------------------------------------------------------------
+  // A start fragment opens a frame, an express frame is cut by the port's
+  // reset, and the frame's continuation follows the reset. The tracker must
+  // count the open frame as abandoned and the continuation as CONT_NO_OPEN
+  // (section 17.10), and the receiver flags it FRAG_BREAK.
+  task automatic port_reset_open(int port, output int unsigned delta_no_open,
+                                 output int unsigned delta_abandoned);
+    byte unsigned frame[];
+    int unsigned before_no_open;
+    int unsigned before_abandoned;
+    int unsigned value;
+    longint slot;
+    real assert_fs;
+    real release_fs;
+
+    hold_traffic[port] = 1;
+    while (pcs_backlog(port) != 0) @(posedge core_clk);
+    repeat (200) @(posedge core_clk);
+    reg_read(`SW_ISL_PT_CNT(port, `SW_ISL_PT_CNT_CONT_NO_OPEN), before_no_open);
+    reg_read(`SW_ISL_PT_CNT(port, `SW_ISL_PT_CNT_ABANDONED), before_abandoned);
+
+    make_frame(600, frame);
+    compose(MP_START, frame_number[port], 0, frame, 0, 200, 1'b0);
+    void'(send_next(port));
+    slot = send_express(port, 1518);
+    while ($realtime < pcs_slot_time(port, slot) + 250.0e6) @(posedge core_clk);
+    @(posedge rx_clk[port]);
+    rx_rst_n[port] <= 1'b0;
+    assert_fs = $realtime;
+    repeat (120) @(posedge rx_clk[port]);
+    rx_rst_n[port] <= 1'b1;
+    release_fs = $realtime + 3.0 * pcs_period(port);
+    isl_model_port_reset(port, assert_fs, release_fs);
+
+    // The continuation at the first word after the reset
+    compose(MP_CONT, frame_number[port], 0, frame, 200, frame.size(), 1'b1);
+    send_symbols(port, (pcs_word_index(port) + 4) * 8);
+    frame_number[port] = (frame_number[port] + 1) & 3;
+    while (pcs_backlog(port) != 0) @(posedge core_clk);
+    repeat (200) @(posedge core_clk);
+    reg_read(`SW_ISL_PT_CNT(port, `SW_ISL_PT_CNT_CONT_NO_OPEN), value);
+    delta_no_open = value - before_no_open;
+    reg_read(`SW_ISL_PT_CNT(port, `SW_ISL_PT_CNT_ABANDONED), value);
+    delta_abandoned = value - before_abandoned;
+    hold_traffic[port] = 0;
+    $display("INFO port %0d reset from %0.0f to %0.0f ns with a frame open", port,
+             assert_fs / 1.0e6, release_fs / 1.0e6);
+  endtask
+
+  task automatic test_reset_open();
+    default_clocks();
+    bring_up();
+    wait_locked(60000.0);
+    isl_model_allow_unlocked(1);
+    fork
+      traffic_all(40000.0, 4'b1111);
+      for (int p = 0; p < PORTS; p++) begin
+        int unsigned no_open;
+        int unsigned abandoned;
+        repeat (2000) @(posedge core_clk);
+        port_reset_open(p, no_open, abandoned);
+        check(no_open == 1, $sformatf("port %0d: CONT_NO_OPEN rose by %0d for the continuation after the reset",
+                                      p, no_open));
+        check(abandoned == 1, $sformatf("port %0d: ABANDONED rose by %0d for the frame open at the reset",
+                                        p, abandoned));
+      end
+    join
+    drain();
+    check(isl_model_stat(7) >= PORTS, $sformatf("%0.0f records truncated by the resets",
+                                                isl_model_stat(7)));
+    finish_test(1000);
+  endtask

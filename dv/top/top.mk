@@ -23,7 +23,8 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-reset-port test-top-reset-core test-top-bigrec test-top-lines \
              test-top-stall test-top-clockloss test-top-config test-top-random \
              test-top-pcapng test-top-closetable test-top-verilator test-model \
-             test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix
+             test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix \
+             test-top-reset-open
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -108,6 +109,9 @@ test-top-dropend:
 
 test-top-dropmix:
 	$(call top_run,dropmix,28,)
+
+test-top-reset-open:
+	$(call top_run,reset_open,29,)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
