@@ -64,7 +64,7 @@ The following table lists the findings of the first review.
      - State that outlives the lanes is compared across a step
      - serious
      - Lanes and held state use monotonic time, and the packer converts to linear time and the epoch
-     - ``unit/time_base`` and ``top/step`` (steps), ``unit/gate_mirror`` (steps with frames in flight), ``unit/trigger_seq`` and ``trig/step`` (a backward step between stage events), ``unit/lat_corr`` (a backward step between ingress and egress)
+     - ``unit/time_base`` and ``top/step`` (steps), ``unit/gate_mirror`` (steps with frames in flight), ``unit/trigger_seq`` and ``trig/step`` (a backward step between stage events), ``unit/lat_corr`` (a backward step between ingress and egress), ``anl/step-all`` (FRER, a trigger, the correlator and a snapshot across one backward step)
    * - DR-09
      - FRER forwarding misses non-adjacent updates and software writes
      - serious

@@ -281,6 +281,12 @@ Target                          What it checks
 ``test-anl-sid``                16,384 keys, 4,096 streams on all four ports, every
                                 frame record's handle
 ``test-anl-sid-full``           a bucket pair filled to refusal
+``test-anl-step-all``           a backward step of 3 us with frames between the tap
+                                ports, FRER replicas and losses, a sequencer armed
+                                before the step and fired on a loss after it, and a
+                                snapshot behind it; FRER, statistics and the
+                                correlator against their models, the firing on
+                                monotonic time and its TRIGGER record in the new epoch
 ``test-anl-reset-core``         a core reset alone with FRER verdicts in flight,
                                 two sequencers armed and counting, 55 frames
                                 outstanding in the correlator and a snapshot
@@ -550,6 +556,8 @@ Target                        Result  Figures
 ``test-anl-sid-full``         pass    ninth key of a bucket pair refused with FULL
 ``test-trig-reset-core``      pass    no firing and counters at 0 after the reset, then one
                                       TRIGGER record for one arm
+``test-anl-step-all``         pass    4,738 analyzed frame ends, 1,176 latency samples, the
+                                      deciding loss 7.1 us after the step, one firing on time
 ``test-anl-reset-core``       pass    55 frames outstanding at the reset, every counter 0 after
                                       it, then 3,554 analyzed frame ends and 882 latency samples
                                       against the models, one firing
@@ -626,9 +634,9 @@ in the record checks of ``tb_top``     ``tb_top`` test programs them
 A port reset alone in mid-frame with   checked for the capture path and the tracker
 gate lists and FRER streams on that    (``test-top-reset-port``, ``test-top-reset-open``),
 port                                   with no gate list or FRER stream on the port
-A backward step with frames in flight  steps are checked in ``test-top-step`` (capture),
-while gate lists, triggers and FRER    ``test-trig-step`` and ``test-anl-stats`` apart, never
-run                                    all together
+A backward step with frames in flight  ``test-anl-step-all`` runs FRER, a trigger, the
+while gate lists run                   correlator and a snapshot across one step, but no
+                                       top-level test has a gate list running across a step
 Octets of each packer marker that      ``test-top-dropmix`` checks the record counts and
 counts dropped builder markers         PK_DROPS, not the octets of each marker
 =====================================  ==========================================================

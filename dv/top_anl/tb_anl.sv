@@ -400,6 +400,8 @@ module tb_anl;
 
 `include "tb_anl_reset.svh"
 
+`include "tb_anl_step.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "selftest";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -417,6 +419,7 @@ module tb_anl;
       "sid":        test_sid();
       "sid_full":   test_sid_full();
       "reset_core": test_reset_core();
+      "step_all":   test_step_all();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
   end

@@ -659,6 +659,7 @@
         reg_write(TRG_SEQ0 + 32'h08, 4);
       end
       "reset_core": reset_settings();
+      "step_all":   step_settings();
       default: ;
     endcase
   endtask
