@@ -1819,6 +1819,15 @@ long long isl_model_tracker_count(int port, int index)
     return tracker_count[port][index];
 }
 
+/* Octets counted by the packer's drop markers */
+double isl_model_marker_octets(void)
+{
+    double octets = 0.0;
+    int m;
+    for (m = 0; m < marker_count; m++) octets += (double)markers[m].octets;
+    return octets;
+}
+
 int isl_model_errors(void) { return errors; }
 int isl_model_checks(void) { return checks; }
 
@@ -1838,12 +1847,6 @@ double isl_model_stat(int which)
     case 10: return (double)filtered_count[2];
     case 11: return (double)filtered_count[3];
     case 12: return (double)builder_dropped;
-    case 13: {
-        double octets = 0.0;
-        int m;
-        for (m = 0; m < marker_count; m++) octets += (double)markers[m].octets;
-        return octets;
-    }
     default: return 0.0;
     }
 }

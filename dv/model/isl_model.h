@@ -60,6 +60,7 @@ int      isl_model_mode_check(void);
 void     isl_model_host_time(double t_fs);
 void     isl_model_marker_bound(double bound_ns);
 void     isl_model_builder_markers_dropped(int possible);
+double   isl_model_marker_octets(void);
 
 /* ----------------------------------------------------------------------------
  * Helpers for the stimulus

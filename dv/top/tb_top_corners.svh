@@ -136,6 +136,7 @@
   // Builder drop markers dropped in staging
   // ---------------------------------------------------------------------------
   import "DPI-C" function void isl_model_builder_markers_dropped(int possible);
+  import "DPI-C" function real isl_model_marker_octets();
 
   // Line events every third word on every port, faster than the record lane
   // takes them, so the builders drop records and write their own markers
@@ -207,10 +208,10 @@
     // A line event's record is 32 octets and its WIRELEN 0, so only the
     // records that the packer dropped itself add octets
     reg_read(`SW_ISL_PK_DROP_OCTETS, value);
-    check(value == isl_model_stat(13) &&
+    check(value == isl_model_marker_octets() &&
           real'(value) == 32.0 * (isl_model_stat(2) - isl_model_stat(12) - builder_drops),
           $sformatf("PK_DROP_OCTETS %0d, packer markers hold %0.0f octets, expected %0.0f", value,
-                    isl_model_stat(13),
+                    isl_model_marker_octets(),
                     32.0 * (isl_model_stat(2) - isl_model_stat(12) - builder_drops)));
     finish_test(1000);
   endtask

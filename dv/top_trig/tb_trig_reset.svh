@@ -71,8 +71,8 @@
     check(value[4], $sformatf("sequencer 0 STATE %h, not armed at the reset", value));
     reg_read(seq_reg(1, QR_STATE), value);
     check(value[4], $sformatf("sequencer 1 STATE %h, not armed at the reset", value));
-    reg_read(gm_base(1) + GM_STATUS, value);
-    check((value & GM_STATUS_RUNNING) != 0, "gate list of port 1 not running at the reset");
+    reg_read(`SW_ISL_GM_BASE(1) + `SW_ISL_GM_STATUS, value);
+    check((value & `SW_ISL_GM_STATUS_RUNNING) != 0, "gate list of port 1 not running at the reset");
     foreach (edges[q]) edges[q] = pulses[q].size();
     check(edges[0] == 0 && edges[1] == 0, "a sequencer fired before the reset");
 
@@ -132,8 +132,8 @@
     for (int p = 0; p < PORTS; p++) begin
       reg_read(EVB_DROPS0 + 4 * p, value);
       check(value == 0, $sformatf("EVB_DROPS%0d %0d after the core reset", p, value));
-      reg_read(gm_base(p) + GM_STATUS, value);
-      check((value & GM_STATUS_RUNNING) == 0,
+      reg_read(`SW_ISL_GM_BASE(p) + `SW_ISL_GM_STATUS, value);
+      check((value & `SW_ISL_GM_STATUS_RUNNING) == 0,
             $sformatf("gate list of port %0d running after the core reset, STATUS %h", p, value));
       for (int k = 0; k < 5; k++) begin
         reg_read(`SW_ISL_BLD_CNT(p, k), value);
