@@ -527,7 +527,8 @@ Target                        Result  Figures
 ``test-top-verilator``        pass    smoke, bufends, timer and closetable under Verilator
 ``test-top-fragwrap``         pass    4 FRAG_COUNT decisions a port, 1,160 records, the tracker
                                       counters of every port equal to the model's
-``test-top-modes``            pass    12 adoptions across 3 applies, 1,176 records checked,
+``test-top-modes``            pass    12 adoptions across 3 applies, 1,176 records checked, 465
+                                      of them with a stream table hit under all four methods,
                                       POST_COUNT 114 between TRIGGER and STOPPED, 71 records in
                                       the stop marker
 ``test-top-dropend``          fail    this release's packer holds the marker of the last drop
