@@ -1285,8 +1285,10 @@ module tb_top;
         while (pcs_backlog(2) != 0) @(posedge core_clk);
         slot = send_express(2, 1518);
         while ($realtime < pcs_slot_time(2, slot) + 200.0e6) @(posedge core_clk);
+        // Only the frame on the wire when the clock stops may be cut, so the
+        // model excuses nothing that starts after the stop
         stop_fs = $realtime;
-        isl_model_clock_stop(2, stop_fs, stop_fs + 3906.0 * CORE_PERIOD + 600.0e6);
+        isl_model_clock_stop(2, stop_fs, stop_fs);
         pcs_halt(2, 1);
         repeat (3906) @(posedge core_clk);
         pcs_halt(2, 0);
