@@ -152,7 +152,6 @@ module tb_top;
   bit      monitor_on;
   bit      unlocked_allowed;
   bit      absolute_check;
-  int      flush_frames;
   bit      hold_traffic[PORTS];
   real     core_release_fs;
 
@@ -782,8 +781,11 @@ module tb_top;
     apply_key_ns |= longint'(value) << 32;
   endtask
 
+  int close_timeout_cycles;
+
   task automatic bring_up(int units = 1, int close_cycles = 2000);
     int unsigned value;
+    close_timeout_cycles = close_cycles;
     isl_model_init(verbose);
     isl_model_allow_unlocked(unlocked_allowed);
     isl_model_absolute_check(absolute_check);
@@ -838,20 +840,14 @@ module tb_top;
     repeat (400) @(posedge core_clk);
   endtask
 
-  // Wait until every port is quiet and the ring has stopped moving. Where a
-  // pending staging marker waits for the next record, one short frame follows
-  // the traffic.
-  bit trailing_frame = 1;
-
+  // Wait until every port is quiet and the ring has stopped moving for longer
+  // than a staging marker may take to reach the DMA after the last drop
   task automatic drain(real quiet_ns = 12000.0);
+    real marker_ns = real'(close_timeout_cycles + 1500) * 2.56 + 4000.0;
     while (pcs_backlog(0) + pcs_backlog(1) + pcs_backlog(2) + pcs_backlog(3) != 0)
       @(posedge core_clk);
     repeat (2000) @(posedge core_clk);
-    if (trailing_frame && port_enable[0]) begin
-      void'(send_express(0, 64));
-      flush_frames++;
-    end
-    while (pcs_backlog(0) != 0) @(posedge core_clk);
+    if (quiet_ns < marker_ns) quiet_ns = marker_ns;
     last_progress_fs = $realtime;
     while ($realtime - last_progress_fs < quiet_ns * 1.0e6) repeat (100) @(posedge core_clk);
   endtask
@@ -1174,7 +1170,7 @@ module tb_top;
       send_express_at(p, $realtime + 500.0e6 + p * 130.0e6, lengths[p], frame);
     end
     drain();
-    check(frame_records - flush_frames == PORTS, $sformatf("%0d frame records", frame_records));
+    check(frame_records == PORTS, $sformatf("%0d frame records", frame_records));
     check(irq_seen, "irq never rose with a completion pending and enabled");
     finish_test(60);
   endtask
@@ -1193,7 +1189,7 @@ module tb_top;
       while (pcs_backlog(n % PORTS) > 4) @(posedge core_clk);
     end
     drain();
-    check(frame_records - flush_frames == templates.size(),
+    check(frame_records == templates.size(),
           $sformatf("%0d frame records for %0d templates", frame_records, templates.size()));
     finish_test(500);
   endtask

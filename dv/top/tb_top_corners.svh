@@ -108,7 +108,6 @@
     void'($value$plusargs("rounds=%d", rounds));
     default_clocks();
     port_snap = '{16344, 16344, 16344, 16344};
-    trailing_frame = 0;
     bring_up(1, close_cycles);
     bound_ns = marker_bound_ns(close_cycles);
     isl_model_marker_bound(bound_ns);
@@ -161,7 +160,6 @@
     int unsigned builder_drops = 0;
     real until_fs;
     default_clocks();
-    trailing_frame = 0;
     bring_up();
     isl_model_builder_markers_dropped(1);
     wait_locked(60000.0);
