@@ -242,14 +242,14 @@ closed in the specification and the RTL.
      - A staging drop marker is written only ahead of the next record kept, so when traffic stops after a drop the host never learns of it
      - serious
      - The pending marker is placed as soon as staging admits it while no buffer is open, and at the latest ahead of the timer close in the line kept for it. A marker that does not fit the open buffer closes it. The specification states the bound of CLOSE_TIMEOUT + 1,500 core cycles
-     - ``unit/capture_packer`` (marker before a timer close with staging full, marker that opens a buffer, both without a later record and checked against the bound, and a timer close held back by a full close table), ``top/closetable`` (the checker's assertion that a marker goes in ahead of a due close only when the close can be made)
+     - ``unit/capture_packer`` (marker before a timer close with staging full, marker that opens a buffer, both without a later record and checked against the bound, and a timer close held back by a full close table), ``top/closetable`` (the checker's assertion that a marker goes in ahead of a due close only when the close can be made), ``top/dropend`` (drops with no record after them, each marker at the host within the bound)
    * - X-2
      - A builder drop marker dropped in staging counts as one record, which hides the records and octets it counts
      - serious
      - The copier reads every dropped record of marker length, and a builder's marker counts as its own word 2 in the packer marker and the drop counters
-     - ``unit/capture_packer`` (builder markers dropped for staging space, while stopped and after a DMA error). A builder marker placed and then lost to an AXI error still counts as one record, as the specification states
+     - ``unit/capture_packer`` (builder markers dropped for staging space, while stopped and after a DMA error), ``top/dropmix`` (builder markers of four ports dropped in full staging, PK_DROPS and PK_DROP_OCTETS). A builder marker placed and then lost to an AXI error still counts as one record, as the specification states
    * - X-3
      - After a receive clock stops inside an mPacket, the next frame can be refused by the same-word rule with no sequence number and no count
      - serious
      - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number
-     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data), ``top/clockloss``
+     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data), ``top/clockloss`` (three cuts, the next ``/S/`` on the cut frame's lane, above it and below it)

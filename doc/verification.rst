@@ -173,8 +173,8 @@ Target                     What it checks                                      C
 ``test-top-clockloss``     a receive clock stops for 10 us in mid-frame three  truncation,
                            times, the frame is closed as truncated, the PCS    exactly once
                            resumes with idles and the next ``/S/`` on three
-                           lanes relative to the cut frame's, every later
-                           frame recorded
+                           lanes relative to the cut frame's, every frame
+                           that starts after the stop recorded
 ``test-top-config``        capture filter with two masks, latency              capture filter,
                            compensation of 0.5 to 1,000 ns, maximum length     timestamps
                            1,000 with giants, 20 % errors, BLD_FILTERED
@@ -531,10 +531,11 @@ Target                        Result  Figures
                                       of them with a stream table hit under all four methods,
                                       POST_COUNT 114 between TRIGGER and STOPPED, 71 records in
                                       the stop marker
-``test-top-dropend``          fail    this release's packer holds the marker of the last drop
-                                      until a later record is kept (3.1)
-``test-top-dropmix``          fail    this release's packer counts each dropped builder marker
-                                      as one record and holds the last marker (3.1)
+``test-top-dropend``          pass    8 staging markers with no record after them, at the host
+                                      at most 9.9 us after their first record (18.2 us allowed)
+``test-top-dropmix``          pass    4,154 records dropped by the builders, all in 4 builder
+                                      markers dropped in staging, 9,814 records in the packer
+                                      marker, PK_DROPS and PK_DROP_OCTETS equal
 ``test-top-reset-open``       pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                       1,307 records, no loss
 ``test-trig-ontime``          pass    80 edges, each in its exact cycle
@@ -591,10 +592,6 @@ Test                       Issue
 ``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
                            takes up to 8 cycles there, so the decision comes up to
                            106 ns after the deciding octet
-``test-top-dropend``       a pending staging marker is written only ahead of the next kept
-                           record, which the specification no longer allows (8.4)
-``test-top-dropmix``       a builder drop marker that the packer drops is counted as one
-                           record, not as the records it counts (8.4, 8.8)
 =========================  ================================================================
 
 3.2 Verilator and random start state
