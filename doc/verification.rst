@@ -635,6 +635,7 @@ port                                   with no gate list or FRER stream on the p
 A backward step with frames in flight  ``test-anl-step-all`` runs FRER, a trigger, the
 while gate lists run                   correlator and a snapshot across one step, but no
                                        top-level test has a gate list running across a step
-Octets of each packer marker that      ``test-top-dropmix`` checks the record counts and
-counts dropped builder markers         PK_DROPS, not the octets of each marker
+Octets of dropped builder markers      ``test-top-dropmix`` checks the counts and the total
+                                       octets, but its builder markers count line events,
+                                       whose WIRELEN is 0
 =====================================  ==========================================================
