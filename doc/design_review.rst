@@ -11,8 +11,8 @@ specifications of the analysis units, before their results were joined at the
 top level. Each finding below is a case that failed on the plan, with its
 severity, the fix or the reason for none, and the test or run that covers it.
 A test named ``unit/X`` is ``make test-unit-X``, ``integ/X`` is
-``make test-integ-X``, ``top/X`` is ``make test-top-X`` and ``trig/X`` is
-``make test-trig-X``.
+``make test-integ-X``, ``top/X`` is ``make test-top-X``, ``trig/X`` is
+``make test-trig-X`` and ``anl/X`` is ``make test-anl-X``.
 
 The following table lists the findings of the first review.
 
@@ -64,7 +64,7 @@ The following table lists the findings of the first review.
      - State that outlives the lanes is compared across a step
      - serious
      - Lanes and held state use monotonic time, and the packer converts to linear time and the epoch
-     - ``unit/time_base`` and ``top/step`` (steps), ``unit/gate_mirror`` (steps with frames in flight), ``top/gate-step`` (gate bits of every record across a backward and a forward step), ``unit/trigger_seq`` and ``trig/step`` (a backward step between stage events), ``unit/lat_corr`` (a backward step between ingress and egress)
+     - ``unit/time_base`` and ``top/step`` (steps), ``unit/gate_mirror`` (steps with frames in flight), ``top/gate-step`` (gate bits of every record across a backward and a forward step), ``unit/trigger_seq`` and ``trig/step`` (a backward step between stage events), ``unit/lat_corr`` (a backward step between ingress and egress), ``anl/step-all`` (FRER, a trigger, the correlator and a snapshot across one backward step)
    * - DR-09
      - FRER forwarding misses non-adjacent updates and software writes
      - serious
@@ -74,7 +74,7 @@ The following table lists the findings of the first review.
      - A one-sided reset of the receive FIFO replays stale words
      - serious
      - The FIFO takes both resets, each carried to the other side by a reset synchronizer, so both pointers are zero before either side restarts
-     - ``unit/async_fifo`` (each reset alone in traffic), ``integ/smoke``, ``top/reset-port``, ``top/reset-core``
+     - ``unit/async_fifo`` (each reset alone in traffic), ``integ/smoke``, ``top/reset-port``, ``top/reset-core``, ``anl/reset-core`` (a core reset alone with the analysis units busy)
    * - DR-11
      - FRER overloads with bunched events
      - serious
@@ -173,12 +173,12 @@ The following table lists the findings of the third review.
      - A port reset between fragments leaves the tracker's frame open, so a breaking continuation completes a frame with a pre-reset start time
      - moderate
      - The tracker takes the receive FIFO's port reset and closes its frame
-     - ``unit/preempt_tracker`` (port reset in the gap, in a continuation and in a preempting express frame)
+     - ``unit/preempt_tracker`` (port reset in the gap, in a continuation and in a preempting express frame), ``top/reset-open`` (a port reset in a preempting express frame on every port)
    * - R3-5
      - Events stamped up to the core's uptime in the future after a core reset block a lane queue
      - moderate
      - An event stamped after the core time of its arrival is raised and marked late
-     - ``unit/event_lane``. No top-level test with a core reset alone
+     - ``unit/event_lane``, ``anl/reset-core`` and ``trig/reset-core`` (a core reset alone with events in FRER and the lanes, nothing fired or counted from before it)
    * - R3-6
      - FRER forwarding has no source four issues ahead
      - moderate
@@ -213,7 +213,7 @@ The following table lists the findings of the third review.
      - The record builder and the parser adopt an at-once apply at different mPackets
      - minor
      - One adoption rule at the take cycle in the parser, tracker and record builder
-     - ``unit/record_builder`` (filter on comparators applied at once around the take), ``unit/hdr_parser``
+     - ``unit/record_builder`` (filter on comparators applied at once around the take), ``unit/hdr_parser``, ``top/modes`` (preemption, snap, filter and stream method applied at a key under traffic)
    * - R3-13
      - The TRIGGER record's fire time uses the event's epoch
      - minor
@@ -242,14 +242,14 @@ closed in the specification and the RTL.
      - A staging drop marker is written only ahead of the next record kept, so when traffic stops after a drop the host never learns of it
      - serious
      - The pending marker is placed as soon as staging admits it while no buffer is open, and at the latest ahead of the timer close in the line kept for it. A marker that does not fit the open buffer closes it. The specification states the bound of CLOSE_TIMEOUT + 1,500 core cycles
-     - ``unit/capture_packer`` (marker before a timer close with staging full, marker that opens a buffer, both without a later record and checked against the bound, and a timer close held back by a full close table), ``top/closetable`` (the checker's assertion that a marker goes in ahead of a due close only when the close can be made)
+     - ``unit/capture_packer`` (marker before a timer close with staging full, marker that opens a buffer, both without a later record and checked against the bound, and a timer close held back by a full close table), ``top/closetable`` (the checker's assertion that a marker goes in ahead of a due close only when the close can be made), ``top/dropend`` (drops with no record after them, each marker at the host within the bound)
    * - X-2
      - A builder drop marker dropped in staging counts as one record, which hides the records and octets it counts
      - serious
      - The copier reads every dropped record of marker length, and a builder's marker counts as its own word 2 in the packer marker and the drop counters
-     - ``unit/capture_packer`` (builder markers dropped for staging space, while stopped and after a DMA error). A builder marker placed and then lost to an AXI error still counts as one record, as the specification states
+     - ``unit/capture_packer`` (builder markers dropped for staging space, while stopped and after a DMA error), ``top/dropmix`` (builder markers of four ports dropped in full staging, PK_DROPS and PK_DROP_OCTETS). A builder marker placed and then lost to an AXI error still counts as one record, as the specification states
    * - X-3
      - After a receive clock stops inside an mPacket, the next frame can be refused by the same-word rule with no sequence number and no count
      - serious
      - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number
-     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data), ``top/clockloss``
+     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data), ``top/clockloss`` (three cuts, the next ``/S/`` on the cut frame's lane, above it and below it)

@@ -90,7 +90,18 @@ non-decreasing in (epoch, time), with equal keys in ascending port order.
 Builder drop markers take the port's next expected records, packer drop markers
 are collected, and at the end every expected record that is neither matched
 nor lost to a reset must lie within a packer marker, and the counts must agree.
-Time-step markers are checked for epoch, instant and offset change.
+Time-step markers are checked for epoch, instant and offset change. A
+staging marker is also timed from its first counted record to the completion
+that brings it to the host, against the bound of section 8.4 of the interface
+specification plus the lane wait of section 7.3 and an allowance for the host
+memory's responses and the completion poll.
+
+Port settings applied at a key take effect in the model at the first mPacket
+of the port whose first-octet time is at or above the key, and the stimulus
+keeps every ``/S/`` out of the span from 150 ns before the key to 450 ns after
+it. TRIGGER and STOPPED records are matched with the trigger input edges that
+the test made, and the lane records between a stopping TRIGGER record and its
+STOPPED record must number POST_COUNT.
 
 The model keeps the gate lists of each port in the order they were
 committed. A list takes over at the first monotonic instant whose linear time
@@ -187,9 +198,11 @@ Target                     What it checks                                      C
 ``test-top-stall``         host memory stops taking beats for 25.6 us at line  staging drops,
                            rate, drops counted by the packer and not by the    exactly once
                            builders
-``test-top-clockloss``     a receive clock stops for 10 us in mid-frame, the   truncation,
-                           frame is closed as truncated and reception resumes  exactly once
-                           after a ``/T/``
+``test-top-clockloss``     a receive clock stops for 10 us in mid-frame three  truncation,
+                           times, the frame is closed as truncated, the PCS    exactly once
+                           resumes with idles and the next ``/S/`` on three
+                           lanes relative to the cut frame's, every frame
+                           that starts after the stop recorded
 ``test-top-config``        capture filter with two masks, latency              capture filter,
                            compensation of 0.5 to 1,000 ns, maximum length     timestamps
                            1,000 with giants, 20 % errors, BLD_FILTERED
@@ -225,6 +238,33 @@ Target                     What it checks                                      C
 ``test-top-verilator``     the testbench built with Verilator and run on       second simulator
                            smoke, bufends, timer, closetable and config, the
                            timer ring decoded by tshark
+``test-top-fragwrap``      fragment counts wrapping from 3 to 0 on every       corner case,
+                           port between line-rate traffic, whole, with the     preemption tracker
+                           continuation after or before the wrap missing,
+                           with two wraps and with the final fragment
+                           missing, FRAG_BREAK and the tracker bits of every
+                           record and the tracker counters against the model
+``test-top-modes``         three applies at keys 10 us ahead of line-rate      run-time modes,
+                           traffic, each setting every port's role,            adoption
+                           preemption handling, snap length, filter and
+                           stream method (with keys of every method in the
+                           stream table), APPLY_KEY and ROLE_STATUS after
+                           each, capture mode from continuous to filtered to
+                           a triggered stop on a trigger input with
+                           POST_COUNT and back to continuous
+``test-top-dropend``       records longer than a 4 KiB buffer dropped with     staging drops,
+                           nothing after them, with a buffer open or none,     exactly once
+                           every staging marker counted exactly and at the
+                           host within the bound, no frame after the last
+``test-top-reset-open``    each port reset alone inside an express frame       DR-10, R3-4
+                           while a preempted frame is open, its continuation
+                           at the first word after the reset, FRAG_BREAK,
+                           CONT_NO_OPEN and ABANDONED each rising by one
+``test-top-dropmix``       line events every third word on four ports while    builder markers
+                           the host memory takes nothing for 50 us, so the     dropped in staging,
+                           builders drop and the packer drops their markers,   exactly once
+                           each counted as the records it stands for,
+                           PK_DROPS and PK_DROP_OCTETS against the markers
 ``test-model``             the analysis model against hand-computed cases      environment
                            (CRC-64 check value, hashes, fragment-count wrap,
                            truncated and extended last cycles, changes and
@@ -263,6 +303,12 @@ Target                          What it checks
 ``test-trig-stop-axierr``       triggered stop with an AXI error in flight
 ``test-trig-latcomp-lane``      latency compensation at the event lane's limit
 ``test-trig-latcomp-marker``    latency compensation at the TRIGGER marker's limit
+``test-trig-reset-core``        a core reset alone with a gate list running, closed-gate
+                                events counted by one armed sequencer and a trigger
+                                input edge by another; a read in the first cycle after
+                                it, no firing from either arm, no gate list running,
+                                the trigger and event lane counters at 0; then one
+                                firing for one arm against a model started at the reset
 ==============================  =====================================================
 
 The following table lists the analysis tests of ``tb_anl``.
@@ -287,6 +333,21 @@ Target                          What it checks
 ``test-anl-sid``                16,384 keys, 4,096 streams on all four ports, every
                                 frame record's handle
 ``test-anl-sid-full``           a bucket pair filled to refusal
+``test-anl-step-all``           a backward step of 3 us with frames between the tap
+                                ports, FRER replicas and losses, a sequencer armed
+                                before the step and fired on a loss after it, and a
+                                snapshot behind it; FRER, statistics and the
+                                correlator against their models, the firing on
+                                monotonic time and its TRIGGER record in the new epoch
+``test-anl-reset-core``         a core reset alone with FRER verdicts in flight,
+                                two sequencers armed and counting, 55 frames
+                                outstanding in the correlator and a snapshot
+                                scheduled; a read and an mPacket at the first
+                                cycle after it; no firing, every counter of the
+                                statistics, FRER, correlator, tracker, builders,
+                                packer and sequencers at 0; then statistics with a
+                                snapshot, FRER and the correlator against models
+                                started at the reset, one firing for one arm
 ==============================  =====================================================
 
 The worst-case phase of ``test-top-throughput`` sends 60 us of 65-octet express
@@ -322,10 +383,12 @@ Runt threshold per kind (5.6 says below 64, 6.3 says  below 64 octets for every 
 the minimum for its kind)
 Does STEP_OFFSET hold the change or the new offset    the change D of section 4.2
 Which mPackets take the old configuration right       those before the reset apply reaches the receiver
-after a core reset                                    may be captured, so they may be lost or counted
+after a core reset                                    may be captured, so they may be lost or counted.
+                                                      ``test-anl-reset-core`` withdraws every burst not
+                                                      yet at the pins when the reset starts
 How long an applied word takes to reach the receive   up to 200 ns, so mPackets that start in that time
-domain after its key (an mPacket that starts before   after the key may miss it
-it arrives takes neither word, 5.8)
+domain after its key (an mPacket that starts before   after the key may miss it. ``test-top-modes`` starts
+it arrives takes neither word, 5.8)                   no mPacket from 150 ns before a key to 450 ns after
 Which entry an extended last cycle holds from         the last entry run before ``S + C0``
 ``S + C0`` to ``E`` (16.3.2)
 Does a swap or step between the first octet and the   yes, such a close gives GATE_CLOSED without GUARD,
@@ -335,6 +398,11 @@ Which gaps PT_GATE gathers (17.5)                     every instant strictly bet
                                                       octet, and that first octet
 How long after a step request ``step_pending`` may    up to 2,000 ns, and either reading is accepted in
 still be low (16.5.1)                                 that time
+Which records a dropped builder marker stands for in  the port's records from its time less its span
+time, for the model's check that a missing record     (word 3) to its time. A packer marker that counted
+lies in a drop marker                                 one may hold records from before its first time, so
+                                                      in ``test-top-dropmix`` a marker's span reaches back
+                                                      to the end of the marker before it
 ====================================================  ====================================================
 
 2.3 Unit testbenches
@@ -511,7 +579,7 @@ Target                        Result  Figures
 ``test-top-bigrec``           pass    4 records counted by staging markers
 ``test-top-lines``            pass    32 line events, 4 before configuration not reported
 ``test-top-stall``            pass    2,656 records dropped by the packer, none by the builders
-``test-top-clockloss``        pass    one truncated record, BLD_TRUNCATED 1, no other loss
+``test-top-clockloss``        pass    three truncated records, BLD_TRUNCATED 3, no other loss
 ``test-top-config``           pass    136 and 175 mPackets filtered as the model counts
 ``test-top-random``           pass    seeds 21, 22 and 23, design from a random start state, gate
                                       bits and time left code of 435 to 677 records checked
@@ -531,6 +599,19 @@ Target                        Result  Figures
 ``test-top-closetable``       pass    64 bursts outstanding at most, 105 of 105 buffers closed by
                                       the timer, 2,237 drops all in 3 staging markers
 ``test-top-verilator``        pass    smoke, bufends, timer, closetable and config under Verilator
+``test-top-fragwrap``         pass    4 FRAG_COUNT decisions a port, 1,160 records, the tracker
+                                      counters of every port equal to the model's
+``test-top-modes``            pass    12 adoptions across 3 applies, 1,176 records checked, 465
+                                      of them with a stream table hit under all four methods,
+                                      POST_COUNT 114 between TRIGGER and STOPPED, 71 records in
+                                      the stop marker
+``test-top-dropend``          pass    8 staging markers with no record after them, at the host
+                                      at most 9.9 us after their first record (18.2 us allowed)
+``test-top-dropmix``          pass    4,154 records dropped by the builders, all in 4 builder
+                                      markers dropped in staging, 9,814 records in the packer
+                                      marker, PK_DROPS and PK_DROP_OCTETS equal
+``test-top-reset-open``       pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
+                                      1,307 records, no loss
 ``test-trig-ontime``          pass    80 edges, each in its exact cycle
 ``test-trig-latency``         pass    worst decision 88.5 ns in every class; a gate closed at the
                                       first data octet is timed with its DATA entry's other decisions
@@ -549,6 +630,13 @@ Target                        Result  Figures
 ``test-anl-corr``             pass    1,585 and 1,600 latency samples, 198 timeouts
 ``test-anl-sid``              pass    16,384 keys, every frame record's handle
 ``test-anl-sid-full``         pass    ninth key of a bucket pair refused with FULL
+``test-trig-reset-core``      pass    no firing and counters at 0 after the reset, then one
+                                      TRIGGER record for one arm
+``test-anl-step-all``         pass    4,738 analyzed frame ends, 1,176 latency samples, the
+                                      deciding loss 7.1 us after the step, one firing on time
+``test-anl-reset-core``       pass    55 frames outstanding at the reset, every counter 0 after
+                                      it, then 3,554 analyzed frame ends and 882 latency samples
+                                      against the models, one firing
 ============================  ======  ==========================================================
 
 The following table gives the timestamp agreement of identical frames, as the
@@ -621,6 +709,14 @@ Layout, gate-level simulation,         not set up
 equivalence of the synthesized design
 Gate list stop (ENABLE cleared)        checked at unit level only, ``tb_top`` never clears
                                        ENABLE under traffic
-A core reset alone with events in      checked in the event lane's unit test only
-flight
+A port reset alone in mid-frame with   checked for the capture path and the tracker
+gate lists and FRER streams on that    (``test-top-reset-port``, ``test-top-reset-open``),
+port                                   with no gate list or FRER stream on the port
+A backward step with frames in flight  ``test-top-gate-step`` runs gate lists across a
+while gate lists, triggers and FRER    backward step and ``test-anl-step-all`` runs FRER, a
+run                                    trigger, the correlator and a snapshot across one,
+                                       but no test runs them together
+Octets of dropped builder markers      ``test-top-dropmix`` checks the counts and the total
+                                       octets, but its builder markers count line events,
+                                       whose WIRELEN is 0
 =====================================  ==========================================================

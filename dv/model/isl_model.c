@@ -28,6 +28,13 @@
 #define ADOPT_MARGIN_NS  0.5
 #define ADOPT_DELIVERY_NS 200.0
 
+/* Tracker counter indices (section 17.9) */
+#define ANL_PT_FRAGMENTS  8
+#define ANL_PT_ASSEMBLED  9
+#define ANL_PT_ABANDONED  10
+#define ANL_PT_PREEMPTING 11
+#define ANL_PT_COUNTERS   12
+
 /* Search window for records whose time is flagged unlocked */
 #define LOOSE_WINDOW_NS  2000.0
 
@@ -165,6 +172,23 @@ typedef struct {
     double    offset_ns;
 } step_t;
 
+typedef struct {
+    int    valid;
+    double key_ns;          /* on the design's time scale */
+    int    preempt;
+    int    snap;
+    int    filter_en;
+    int    filter_mask;
+    int    sid_method;
+} pending_cfg_t;
+
+typedef struct {
+    double event_ns;        /* trigger input edge, testbench monotonic time */
+    int    sequencer;
+    int    stops;
+    int    post_count;
+} trigger_expect_t;
+
 /* ----------------------------------------------------------------------------
  * State
  * ------------------------------------------------------------------------- */
@@ -224,9 +248,31 @@ static long      ties_seen;
 static long      truncated_seen;
 static long      lines_before_adoption;
 static long      filtered_count[PORTS];
+static long      tracker_count[PORTS][ANL_PT_COUNTERS];
 static long      last_seq[PORTS];
 static long      last_seq_index[PORTS];
 static int       seq_valid[PORTS];
+
+/* builder markers may be dropped by the packer */
+static int              builder_markers_hidden;
+
+/* staging marker arrival */
+static double           host_time_fs;
+static double           marker_bound_ns;
+static double           marker_delay_max_ns;
+static long             markers_timed;
+
+/* run-time modes */
+static pending_cfg_t    pending_cfg[PORTS];
+static long             adoptions;
+static trigger_expect_t trigger_expect[16];
+static int              trigger_expects;
+static long             triggers_seen;
+static long             stops_seen;
+static int              stop_counting;
+static long             stop_counted;
+static int              stop_post_count;
+static uint64_t         stop_event_ns;
 
 /* burst being received */
 static int           burst_port;
@@ -281,7 +327,9 @@ static void expect_eq(const char *what, long long seen, long long expected,
                       const exp_rec_t *rec)
 {
     checks++;
-    if (seen != expected)
+    if (seen != expected && !rec)
+        fail("%s is %lld, expected %lld", what, seen, expected);
+    else if (seen != expected)
         fail("port %d record at %.3f ns: %s is %lld, expected %lld", rec->port,
              rec->mono_ns, what, seen, expected);
 }
@@ -336,6 +384,15 @@ void isl_model_init(int verbosity)
     packer_dropped = builder_dropped = steps_seen = 0;
     late_records = unlocked_records = ties_seen = truncated_seen = lines_before_adoption = 0;
     memset(filtered_count, 0, sizeof filtered_count);
+    memset(tracker_count, 0, sizeof tracker_count);
+    builder_markers_hidden = 0;
+    host_time_fs = marker_bound_ns = marker_delay_max_ns = 0.0;
+    markers_timed = 0;
+    memset(pending_cfg, 0, sizeof pending_cfg);
+    adoptions = 0;
+    trigger_expects = 0;
+    triggers_seen = stops_seen = stop_counted = 0;
+    stop_counting = 0;
     records_seen = frames_matched = markers_seen = dropped_reported = 0;
     max_time_error_ns = sum_time_error_ns = 0.0;
     time_samples = 0;
@@ -563,6 +620,25 @@ static int excused_by_reset(int port, double start_fs, double end_fs)
     return 0;
 }
 
+/* Tracker counters of section 17.9, for runs without truncated mPackets */
+static void count_tracker(int port, const anl_track_t *track, int was_open, int kind, int chk)
+{
+    long *count = tracker_count[port];
+    int k;
+    if (!tracker[port].preempt) {
+        if (was_open) count[ANL_PT_ABANDONED]++;
+        return;
+    }
+    for (k = 0; k < 8; k++)
+        if (track->kinds >> k & 1) count[k]++;
+    if (kind == KIND_CONT) count[ANL_PT_FRAGMENTS]++;
+    if (track->resuming && chk == CHK_FCS) count[ANL_PT_ASSEMBLED]++;
+    if (was_open && (kind == KIND_START || (kind == KIND_CONT && !track->resuming)))
+        count[ANL_PT_ABANDONED]++;
+    if (track->resuming && chk != CHK_FCS && chk != CHK_MCRC) count[ANL_PT_ABANDONED]++;
+    if (was_open && kind == KIND_EXPRESS) count[ANL_PT_PREEMPTING]++;
+}
+
 /* Word 2 bits 31:29 and word 3 of an mPacket, from the parser, the stream
    table and the preemption tracker. The gate bits depend on the record time
    and are added when the record is checked. */
@@ -576,6 +652,7 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
     int preemptable = rec->kind == KIND_START || rec->kind == KIND_CONT;
     int released = rec->wirelen;
     int resuming;
+    int was_open;
     int hit = 0;
     int handle = 0;
     int frame_tc;
@@ -593,6 +670,7 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
         return;
     }
     memset(&track, 0, sizeof track);
+    was_open = t->open;
     track.kinds = anl_tracker_start(t, rec->kind, rec->frame, rec->frag, &resuming);
     frame_tc = t->tc;
 
@@ -622,6 +700,7 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
     rec->frame_tc = frame_tc;
     anl_tracker_end(t, rec->kind, rec->frame, rec->frag, resuming, rec->chk, rec->wirelen,
                     parse.tc, last_ns, &track);
+    count_tracker(port, &track, was_open, rec->kind, rec->chk);
     if (anl_unknown[port] && (rec->kind == KIND_START || (rec->kind == KIND_CONT &&
                                                           rec->chk != CHK_MCRC)))
         anl_unknown[port] = 0;
@@ -632,13 +711,92 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
     rec->tc = parse.tc;
 }
 
+/* ----------------------------------------------------------------------------
+ * Run-time modes
+ * ------------------------------------------------------------------------- */
+/* An mPacket that starts this close to an activation key may take either
+   configuration, so the stimulus keeps every /S/ out of the span */
+#define ADOPT_GUARD_BEFORE_NS 100.0
+#define ADOPT_GUARD_AFTER_NS  400.0
+
+/* Settings that the next apply makes active at key_ns, monotonic */
+void isl_model_port_config_at(int port, int preempt, int snap, int filter_en, int filter_mask,
+                              int sid_method, double key_ns)
+{
+    pending_cfg_t *c = &pending_cfg[port];
+    c->valid = 1;
+    c->key_ns = key_ns;
+    c->preempt = preempt;
+    c->snap = snap > 16344 ? 16344 : snap;
+    c->filter_en = filter_en;
+    c->filter_mask = filter_mask & 0xFF;
+    c->sid_method = sid_method & 3;
+}
+
+static void adopt_pending(int port, double first_ns)
+{
+    pending_cfg_t *c = &pending_cfg[port];
+    port_state_t *ps = &port_state[port];
+    double t = first_ns + calibration_ns;
+    if (!c->valid) return;
+    if (t > c->key_ns - ADOPT_GUARD_BEFORE_NS && t < c->key_ns + ADOPT_GUARD_AFTER_NS)
+        fail("port %d: mPacket at %.3f ns inside the guard of activation key %.3f ns", port, t,
+             c->key_ns);
+    if (t < c->key_ns) return;
+
+    /* Adopting preemption handling off closes the open preemptable frame */
+    if (ps->preempt && !c->preempt) ps->open = 0;
+    ps->preempt = c->preempt;
+    ps->snap = c->snap;
+    ps->filter_en = c->filter_en;
+    ps->filter_mask = c->filter_mask;
+    parse_cfg[port].sid_method = c->sid_method;
+    c->valid = 0;
+    adoptions++;
+    if (verbose)
+        printf("MODEL port %d adopts preempt %d snap %d filter %d/%02x method %d at %.3f ns\n",
+               port, ps->preempt, ps->snap, ps->filter_en, ps->filter_mask, c->sid_method, t);
+}
+
+/* Stream keys of a frame, and table entries, for the stimulus */
+static unsigned char key_frame[MAX_SYMBOLS];
+static int           key_frame_len;
+
+void isl_model_key_frame_clear(void) { key_frame_len = 0; }
+
+void isl_model_key_frame_octets(long long octets, int count)
+{
+    int i;
+    for (i = 0; i < count && key_frame_len < MAX_SYMBOLS; i++)
+        key_frame[key_frame_len++] = (unsigned char)((unsigned long long)octets >> (8 * i));
+}
+
+int isl_model_key_of_frame(int port, int method, long long *key_lo, long long *key_hi)
+{
+    anl_parse_cfg_t cfg = parse_cfg[port];
+    anl_parse_t parse;
+    cfg.sid_method = method & 3;
+    anl_parse_frame(&cfg, key_frame, key_frame_len, &parse);
+    *key_lo = (long long)parse.key_lo;
+    *key_hi = (long long)parse.key_hi;
+    return parse.key_valid;
+}
+
+void isl_model_sid_add(int port, long long key_lo, long long key_hi, int handle)
+{
+    anl_sid_insert(port, (uint64_t)key_lo, (uint64_t)key_hi, handle);
+}
+
 static void decode_mpacket(void)
 {
     port_state_t *ps = &port_state[burst_port];
     const unsigned char *s = burst_octet;
     const unsigned char *c = burst_ctrl;
     double first_ns = mono_of_fs(burst_first_fs + 8.0 * burst_slot_fs) - ps->latcomp_ns;
-    exp_rec_t *rec = new_record(burst_port, REC_FRAME, first_ns);
+    exp_rec_t *rec;
+
+    adopt_pending(burst_port, first_ns);
+    rec = new_record(burst_port, REC_FRAME, first_ns);
     int preamble_octets = 6;
     int data_len = 0;
     int ended = 0;
@@ -928,9 +1086,11 @@ static void check_order(const rec_head_t *h)
                 fail("ring order: %llu.%05u ns after %llu.%05u ns (epoch %d)",
                      (unsigned long long)h->ns, h->frac, (unsigned long long)last_ns, last_frac,
                      h->epoch);
-            else if (h->ns == last_ns && h->frac == last_frac && h->type != REC_STEP) {
+            else if (h->ns == last_ns && h->frac == last_frac && h->type != REC_STEP &&
+                     h->type != REC_TRIGGER && h->type != REC_STOPPED) {
+                /* A late item takes the lane's last key, whatever its port */
                 ties_seen++;
-                if (h->port <= last_port)
+                if (h->port <= last_port && !h->late)
                     fail("tie order: port %d after port %d at %llu ns", h->port, last_port,
                          (unsigned long long)h->ns);
             }
@@ -1305,19 +1465,33 @@ static void add_marker(int source, long count, long octets, double first_ns, dou
     marker_count++;
 }
 
-/* A builder marker stands for the port's next records in time order */
+/* A builder marker stands for the port's records from its time less its span
+   up to its time. Records of the port before that span were lost elsewhere. */
 static void take_builder_marker(const rec_head_t *h)
 {
     port_queue_t *q = &queue[h->port];
     long count = FIELD(record_word[2], 31, 0);
     long octets = (long)(record_word[2] >> 32);
+    double window = tolerance_ns + 1.0;
+    double last_ns = head_time(h) - calibration_ns;
+    double first_ns = last_ns - (double)(record_word[3] >> 32);
     long taken = 0;
     long wirelen = 0;
     double last = 0.0;
     checks++;
     while (q->head < q->count && taken < count) {
-        exp_rec_t *rec = &q->rec[q->head++];
-        if (rec->state != ST_PENDING) continue;
+        exp_rec_t *rec = &q->rec[q->head];
+        if (rec->state != ST_PENDING) {
+            q->head++;
+            continue;
+        }
+        if (!h->unlocked && rec->linear_ns < first_ns - window) {
+            rec->state = rec->excusable ? ST_EXCUSED : ST_MISSING;
+            q->head++;
+            continue;
+        }
+        if (!h->unlocked && rec->linear_ns > last_ns + window) break;
+        q->head++;
         if (rec->excusable) {
             rec->state = ST_EXCUSED;
             continue;
@@ -1357,6 +1531,88 @@ static void take_step_marker(const rec_head_t *h)
             fail("step marker %d: offset change %lld, expected %.0f", k,
                  (long long)record_word[2], steps[k].offset_ns);
     }
+}
+
+/* A staging marker reaches the host within the bound from its first counted
+   record's time. The host time is that of the completion being parsed. */
+void isl_model_host_time(double t_fs) { host_time_fs = t_fs; }
+void isl_model_marker_bound(double bound_ns) { marker_bound_ns = bound_ns; }
+
+static void check_marker_delay(const rec_head_t *h)
+{
+    double first_mono = (double)record_word[3] - offset_of_epoch(h->epoch) - calibration_ns;
+    double delay = mono_of_fs(host_time_fs) - first_mono;
+    markers_timed++;
+    if (delay > marker_delay_max_ns) marker_delay_max_ns = delay;
+    checks++;
+    if (marker_bound_ns > 0.0 && delay > marker_bound_ns)
+        fail("staging marker counting %lld records from %.3f ns reached the host %.3f ns later, "
+             "bound %.3f ns", (long long)FIELD(record_word[2], 31, 0), first_mono, delay,
+             marker_bound_ns);
+}
+
+/* TRIGGER and STOPPED records of a triggered stop */
+void isl_model_trigger_expect(int sequencer, double event_ns, int stops, int post_count)
+{
+    trigger_expect_t *e;
+    if (trigger_expects == 16) return;
+    e = &trigger_expect[trigger_expects++];
+    e->event_ns = event_ns;
+    e->sequencer = sequencer;
+    e->stops = stops;
+    e->post_count = post_count;
+}
+
+/* A trigger input edge at e is stamped s with s - 2.56 <= e < s + 2.56 ns */
+static void take_trigger(const rec_head_t *h)
+{
+    trigger_expect_t *e;
+    double seen = head_time(h) - calibration_ns;
+    checks++;
+    if (triggers_seen >= trigger_expects) {
+        fail("TRIGGER record at %.3f ns with no firing expected", head_time(h));
+        return;
+    }
+    e = &trigger_expect[triggers_seen++];
+    expect_eq("TRIGGER sequencer", h->port, e->sequencer, NULL);
+    expect_eq("TRIGGER length", h->len, HDR_OCTETS, NULL);
+    expect_eq("TRIGGER started a stop", FIELD(record_word[3], 1, 1), e->stops, NULL);
+    expect_eq("TRIGGER word 3 reserved bits", (long long)(record_word[3] >> 2), 0, NULL);
+    if (fabs(seen - e->event_ns) > 2.56 + tolerance_ns)
+        fail("TRIGGER event time %.3f ns, input edge at %.3f ns", seen, e->event_ns);
+    if (e->stops) {
+        stop_counting = 1;
+        stop_counted = 0;
+        stop_post_count = e->post_count;
+        stop_event_ns = record_word[1];
+    }
+}
+
+static void take_stopped(const rec_head_t *h)
+{
+    checks++;
+    stops_seen++;
+    if (!stop_counting) {
+        fail("STOPPED record at %.3f ns with no stopping TRIGGER before it", head_time(h));
+        return;
+    }
+    stop_counting = 0;
+    expect_eq("STOPPED POST_COUNT", FIELD(record_word[2], 31, 0), stop_post_count, NULL);
+    expect_eq("lane records between TRIGGER and STOPPED", stop_counted, stop_post_count, NULL);
+    expect_eq("STOPPED event time", (long long)record_word[3], (long long)stop_event_ns, NULL);
+    expect_eq("STOPPED length", h->len, HDR_OCTETS, NULL);
+}
+
+int isl_model_mode_check(void)
+{
+    int before = errors;
+    checks++;
+    if (triggers_seen != trigger_expects)
+        fail("%ld TRIGGER records, %d firings expected", triggers_seen, trigger_expects);
+    if (stop_counting) fail("a triggered stop never wrote its STOPPED record");
+    printf("MEASURE model: %ld configuration adoptions, %ld TRIGGER and %ld STOPPED records\n",
+           adoptions, triggers_seen, stops_seen);
+    return errors - before;
 }
 
 int isl_model_record_end(void)
@@ -1404,6 +1660,7 @@ int isl_model_record_end(void)
         }
         rec->state = ST_MATCHED;
         frames_matched++;
+        if (stop_counting) stop_counted++;
         check_time(&h, rec);
         if (h.type == REC_FRAME) {
             check_frame_fields(&h, rec);
@@ -1422,6 +1679,7 @@ int isl_model_record_end(void)
         markers_seen++;
         checks++;
         if (h.len != HDR_OCTETS) fail("drop marker of %d octets", h.len);
+        if (stop_counting) stop_counted += h.source == 0 ? 1 : FIELD(record_word[2], 31, 0);
         if (h.source == 0) {
             take_builder_marker(&h);
         } else {
@@ -1430,6 +1688,7 @@ int isl_model_record_end(void)
             if (h.port != 0) fail("packer drop marker with port %d", h.port);
             add_marker(h.source, count, (long)(record_word[2] >> 32), (double)record_word[3],
                        head_time(&h));
+            if (h.source == 1) check_marker_delay(&h);
             if (verbose)
                 printf("MODEL drop marker source %d: %ld records from %llu to %llu ns\n",
                        h.source, count, (unsigned long long)record_word[3],
@@ -1441,6 +1700,14 @@ int isl_model_record_end(void)
         markers_seen++;
         take_step_marker(&h);
         break;
+    case REC_TRIGGER:
+        markers_seen++;
+        take_trigger(&h);
+        break;
+    case REC_STOPPED:
+        markers_seen++;
+        take_stopped(&h);
+        break;
     default:
         markers_seen++;
         fail("record of type %d", h.type);
@@ -1450,13 +1717,29 @@ int isl_model_record_end(void)
     return errors - errors_before;
 }
 
+/* A builder marker that the packer drops counts with its own time, the last
+   of the records it stands for, so a packer marker can count records from
+   before its first time. Where that can happen, a missing record is covered
+   by a marker whose span, extended back to the end of the marker before it,
+   holds it. */
+void isl_model_builder_markers_dropped(int possible) { builder_markers_hidden = possible; }
+
 static int covered_by_marker(const exp_rec_t *rec)
 {
+    double t = rec->linear_ns + calibration_ns;
+    double margin = tolerance_ns + 1.0;
     int m;
-    for (m = 0; m < marker_count; m++)
-        if (rec->linear_ns + calibration_ns >= markers[m].first_ns - tolerance_ns - 1.0 &&
-            rec->linear_ns + calibration_ns <= markers[m].last_ns + tolerance_ns + 1.0)
-            return 1;
+    int k;
+    for (m = 0; m < marker_count; m++) {
+        double from = markers[m].first_ns;
+        if (builder_markers_hidden) {
+            from = -1.0e30;
+            for (k = 0; k < marker_count; k++)
+                if (markers[k].last_ns < markers[m].first_ns && markers[k].last_ns > from)
+                    from = markers[k].last_ns;
+        }
+        if (t >= from - margin && t <= markers[m].last_ns + margin) return 1;
+    }
     return 0;
 }
 
@@ -1588,6 +1871,10 @@ int isl_model_finish(double cutoff_fs)
     printf("MEASURE model: %ld ties, %ld unlocked, %ld late, %ld truncated by resets, %ld line "
            "events before a port took its configuration\n", ties_seen, unlocked_records,
            late_records, truncated_seen, lines_before_adoption);
+    if (markers_timed)
+        printf("MEASURE model: %ld staging markers, longest from first counted record to the "
+               "host %.1f ns (bound %.1f ns)\n", markers_timed, marker_delay_max_ns,
+               marker_bound_ns);
     if (time_samples)
         printf("MEASURE timestamp error against model: max %.4f ns, mean %.4f ns over %ld\n",
                max_time_error_ns, sum_time_error_ns / (double)time_samples, time_samples);
@@ -1638,6 +1925,21 @@ double isl_model_port_error(int port)
             fabs(q->rec[i].seen_ns - calibration_ns - q->rec[i].mono_ns) > worst)
             worst = fabs(q->rec[i].seen_ns - calibration_ns - q->rec[i].mono_ns);
     return worst;
+}
+
+long long isl_model_tracker_count(int port, int index)
+{
+    if (port < 0 || port >= PORTS || index < 0 || index >= ANL_PT_COUNTERS) return -1;
+    return tracker_count[port][index];
+}
+
+/* Octets counted by the packer's drop markers */
+double isl_model_marker_octets(void)
+{
+    double octets = 0.0;
+    int m;
+    for (m = 0; m < marker_count; m++) octets += (double)markers[m].octets;
+    return octets;
 }
 
 int isl_model_errors(void) { return errors; }

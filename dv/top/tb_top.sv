@@ -36,6 +36,8 @@ module tb_top;
   import "DPI-C" function real isl_model_stat(int which);
   import "DPI-C" function void isl_model_strict_markers(int enable);
   import "DPI-C" function int unsigned isl_model_crc32(int unsigned crc, longint octets, int count);
+  import "DPI-C" function void isl_model_host_time(real t_fs);
+  import "DPI-C" function void isl_model_marker_bound(real bound_ns);
 
   // ---------------------------------------------------------------------------
   // Constants
@@ -150,7 +152,6 @@ module tb_top;
   bit      monitor_on;
   bit      unlocked_allowed;
   bit      absolute_check;
-  int      flush_frames;
   bit      hold_traffic[PORTS];
   real     core_release_fs;
 
@@ -595,6 +596,7 @@ module tb_top;
     int count = 0;
     bit pad_seen = 0;
     longint unsigned word0;
+    isl_model_host_time($realtime);
     while (offset < octets) begin
       int length;
       int kind;
@@ -779,8 +781,11 @@ module tb_top;
     apply_key_ns |= longint'(value) << 32;
   endtask
 
+  int close_timeout_cycles;
+
   task automatic bring_up(int units = 1, int close_cycles = 2000);
     int unsigned value;
+    close_timeout_cycles = close_cycles;
     isl_model_init(verbose);
     isl_model_allow_unlocked(unlocked_allowed);
     isl_model_absolute_check(absolute_check);
@@ -835,18 +840,14 @@ module tb_top;
     repeat (400) @(posedge core_clk);
   endtask
 
-  // Wait until every port is quiet and the ring has stopped moving
-  // A pending staging marker waits for the next record, so one short frame
-  // follows the traffic
+  // Wait until every port is quiet and the ring has stopped moving for longer
+  // than a staging marker may take to reach the DMA after the last drop
   task automatic drain(real quiet_ns = 12000.0);
+    real marker_ns = real'(close_timeout_cycles + 1500) * 2.56 + 4000.0;
     while (pcs_backlog(0) + pcs_backlog(1) + pcs_backlog(2) + pcs_backlog(3) != 0)
       @(posedge core_clk);
     repeat (2000) @(posedge core_clk);
-    if (port_enable[0]) begin
-      void'(send_express(0, 64));
-      flush_frames++;
-    end
-    while (pcs_backlog(0) != 0) @(posedge core_clk);
+    if (quiet_ns < marker_ns) quiet_ns = marker_ns;
     last_progress_fs = $realtime;
     while ($realtime - last_progress_fs < quiet_ns * 1.0e6) repeat (100) @(posedge core_clk);
   endtask
@@ -1169,7 +1170,7 @@ module tb_top;
       send_express_at(p, $realtime + 500.0e6 + p * 130.0e6, lengths[p], frame);
     end
     drain();
-    check(frame_records - flush_frames == PORTS, $sformatf("%0d frame records", frame_records));
+    check(frame_records == PORTS, $sformatf("%0d frame records", frame_records));
     check(irq_seen, "irq never rose with a completion pending and enabled");
     finish_test(60);
   endtask
@@ -1188,7 +1189,7 @@ module tb_top;
       while (pcs_backlog(n % PORTS) > 4) @(posedge core_clk);
     end
     drain();
-    check(frame_records - flush_frames == templates.size(),
+    check(frame_records == templates.size(),
           $sformatf("%0d frame records for %0d templates", frame_records, templates.size()));
     finish_test(500);
   endtask
@@ -1258,36 +1259,43 @@ module tb_top;
     finish_test(1000);
   endtask
 
-  // A receive clock stops in mid-frame for 10 us, so the core closes the
-  // mPacket as truncated, and reception resumes at the next /S/
+  // A receive clock stops in mid-frame for 10 us, three times, so the core
+  // closes the mPacket as truncated. The idles after the clock returns end
+  // the cut frame, and every mPacket after the cut is recorded. The first
+  // /S/ after each cut is on the cut frame's own lane, four lanes after it
+  // and seven lanes after it.
   task automatic test_clockloss();
-    longint slot;
-    real stop_fs;
+    int cuts = 3;
+    int lane_after[3] = '{0, 4, 7};
     default_clocks();
     bring_up();
     wait_locked(60000.0);
     isl_model_allow_unlocked(1);
     fork
-      traffic_all(30000.0, 4'b1011);
-      begin
+      traffic_all(45000.0, 4'b1011);
+      for (int cut = 0; cut < cuts; cut++) begin
+        longint slot;
+        longint next;
+        real stop_fs;
         for (int n = 0; n < 20; n++) void'(send_express(2, 64 + 50 * n));
         while (pcs_backlog(2) != 0) @(posedge core_clk);
         slot = send_express(2, 1518);
         while ($realtime < pcs_slot_time(2, slot) + 200.0e6) @(posedge core_clk);
+        // Only the frame on the wire when the clock stops may be cut, so the
+        // model excuses nothing that starts after the stop
         stop_fs = $realtime;
-        isl_model_clock_stop(2, stop_fs, stop_fs + 3906.0 * CORE_PERIOD + 600.0e6);
+        isl_model_clock_stop(2, stop_fs, stop_fs);
         pcs_halt(2, 1);
         repeat (3906) @(posedge core_clk);
         pcs_halt(2, 0);
         $display("INFO port 2 clock stopped from %0.0f to %0.0f ns", stop_fs / 1.0e6,
                  $realtime / 1.0e6);
 
-        // The receiver is still inside the cut frame, so a /T/ ends it
-        sym_octet.delete();
-        sym_ctrl.delete();
-        put_ctrl(`ISL_CC_TERM);
-        void'(send_next(2, 16));
-        repeat (300) @(posedge core_clk);
+        next = pcs_next_free(2) + IFG_SLOTS;
+        next = send_express(2, 64, 0,
+                            IFG_SLOTS + int'((slot + lane_after[cut] - next) % 8 + 8) % 8);
+        $display("INFO cut frame /S/ on lane %0d, first /S/ after the cut on lane %0d", slot % 8,
+                 next % 8);
         for (int n = 0; n < 20; n++) void'(send_express(2, 64 + 50 * n));
       end
     join
@@ -1295,9 +1303,9 @@ module tb_top;
     begin
       int unsigned value;
       reg_read(`SW_ISL_BLD_CNT(2, `SW_ISL_BLD_CNT_TRUNCATED), value);
-      check(value == 1, $sformatf("BLD_TRUNCATED(2) is %0d after a clock stop", value));
+      check(value == cuts, $sformatf("BLD_TRUNCATED(2) is %0d after %0d clock stops", value, cuts));
     end
-    check(isl_model_stat(7) == 1, $sformatf("%0.0f truncated records", isl_model_stat(7)));
+    check(isl_model_stat(7) == cuts, $sformatf("%0.0f truncated records", isl_model_stat(7)));
     finish_test(1000);
   endtask
 
@@ -1899,6 +1907,10 @@ module tb_top;
 
   `include "tb_top_gate.svh"
 
+  `include "tb_top_corners.svh"
+
+  `include "tb_top_modes.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -1938,6 +1950,11 @@ module tb_top;
       "gate":         test_gate();
       "gate_change":  test_gate_change();
       "gate_step":    test_gate_step();
+      "fragwrap":     test_fragwrap();
+      "modes":        test_modes();
+      "dropend":      test_dropend();
+      "dropmix":      test_dropmix();
+      "reset_open":   test_reset_open();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

@@ -23,8 +23,9 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-reset-port test-top-reset-core test-top-bigrec test-top-lines \
              test-top-stall test-top-clockloss test-top-config test-top-random \
              test-top-pcapng test-top-closetable test-top-gate test-top-gate-change \
-             test-top-gate-step \
-             test-top-verilator test-model
+             test-top-gate-step test-top-verilator test-model \
+             test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix \
+             test-top-reset-open
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -97,6 +98,21 @@ test-top-reset-port:
 
 test-top-reset-core:
 	$(call top_run,reset_core,12,)
+
+test-top-fragwrap:
+	$(call top_run,fragwrap,25,)
+
+test-top-modes:
+	$(call top_run,modes,26,+max_cycles=1500000)
+
+test-top-dropend:
+	$(call top_run,dropend,27,+max_cycles=1000000)
+
+test-top-dropmix:
+	$(call top_run,dropmix,28,)
+
+test-top-reset-open:
+	$(call top_run,reset_open,29,)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done

@@ -398,6 +398,10 @@ module tb_anl;
 
 `include "tb_anl_tests.svh"
 
+`include "tb_anl_reset.svh"
+
+`include "tb_anl_step.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "selftest";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -414,6 +418,8 @@ module tb_anl;
       "corr":       test_corr();
       "sid":        test_sid();
       "sid_full":   test_sid_full();
+      "reset_core": test_reset_core();
+      "step_all":   test_step_all();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
   end
