@@ -18,6 +18,7 @@ include tools/tools.mk
 -include dv/top_trig/trig.mk
 -include dv/top_anl/anl.mk
 include dv/formal/formal.mk
+-include dv/cover/cover.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 

@@ -1,0 +1,132 @@
+# =============================================================================
+# cover.mk : line, branch and cover point coverage under Verilator
+# =============================================================================
+
+COV_DIR       := $(BUILD)/cov
+COV_JOBS      ?= 4
+COV_VL_JOBS   ?= 2
+COV_THRESHOLD := 90
+
+# Options shared by every coverage build. Functions stay calls and the
+# generated code is split, as for the top-level Verilator run (top.mk).
+COV_VL_FLAGS  := --binary --timing --assert --coverage-line --coverage-user +1364-2005ext+v \
+                 -fno-inline-funcs -Wno-IMPURE --output-split-cfuncs 1000 -Wno-fatal -Wno-lint \
+                 -Wno-style --timescale 1ns/1ps -Irtl/include -j $(COV_VL_JOBS)
+
+# Cover points and exclusions, read after the testbench's own files
+COV_VL_FILES  := -f dv/cover/cover.f dv/cover/exclusions.vlt
+
+# -----------------------------------------------------------------------------
+# Testbenches
+# -----------------------------------------------------------------------------
+# Top-level testbenches: name, file list, top module, C sources, options
+COV_TOP_BENCHES := top trig anl
+
+COV_FILES_top := $(TOP_FILES)
+COV_C_top     := $(TOP_MODEL)
+COV_OPTS_top  := -Idv/top -I$(BUILD)/top/sw
+COV_REGS_top  := $(TOP_REGS)
+
+COV_FILES_trig := $(TRIG_FILES)
+COV_C_trig     := $(TRIG_MODEL)
+COV_OPTS_trig  := -Idv/top -Idv/top_trig -I$(BUILD)/top_trig/sw
+COV_REGS_trig  := $(TRIG_REGS)
+
+COV_FILES_anl := $(ANL_FILES)
+COV_C_anl     := $(ANL_MODEL)
+COV_OPTS_anl  := -Idv/top -Idv/top_anl -I$(BUILD)/top_anl/sw
+COV_REGS_anl  := $(ANL_REGS)
+
+# Unit testbenches that reach logic the top level does not
+COV_UNITS ?= async_fifo bus_sync ram time_base regs dma stream_id gate_mirror preempt_tracker frer \
+             stats lat_corr trigger_seq record_builder hdr_parser event_lane event_merger event_builder \
+             trig_in
+
+# -----------------------------------------------------------------------------
+# Runs (testbench:test:seed, plusargs after a second colon list)
+# -----------------------------------------------------------------------------
+# The tests and seeds are those of the simulator's targets. test-top-config is
+# left out because under Verilator it stops on a register checker assertion
+# that the simulator does not report (see doc/verification.rst).
+COV_RUNS_top  := smoke:1 throughput:2 step:7 bufends:8 timer:9 axierr:10 reset_port:11 \
+                 reset_core:12 bigrec:15 lines:16 stall:17 clockloss:18 closetable:24 random:21
+COV_RUNS_trig := ontime:31 midframe:33 window:34 tin:35 late:36 step:37 stop:38 stop_axierr:39
+COV_RUNS_anl  := frer:51 stats:53 corr:54 sid_full:56
+
+COV_ARGS_top_throughput := +traffic_ns=60000 +mixed_ns=20000
+
+COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),cov-run-$(b)-$(subst :,-,$(r)))) \
+                   $(foreach u,$(COV_UNITS),$(foreach s,$(shell cat dv/unit/$(u)/seeds 2>/dev/null || echo 1), \
+                   cov-run-unit-$(u)-$(s)))
+
+.PHONY: coverage cov-runs
+
+coverage:
+	@rm -rf $(COV_DIR)/data && mkdir -p $(COV_DIR)/data
+	$(MAKE) --no-print-directory -j $(COV_JOBS) cov-runs
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
+	python3 dv/cover/cover_report.py $(COV_DIR)/merged.dat --points dv/cover/points.txt \
+	    --report $(COV_DIR)/report.txt --threshold $(COV_THRESHOLD)
+
+cov-runs: $(COV_RUN_TARGETS)
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+COV_SOURCES := $(wildcard rtl/*.v rtl/lib/*.v rtl/include/*.vh dv/cover/*.sv dv/cover/*.vlt \
+                 dv/checkers/*.sv dv/models/*.v)
+
+$(COV_DIR)/top/Vtb: $(COV_SOURCES) $(wildcard dv/top/* dv/model/*) $(TOP_REGS)
+$(COV_DIR)/trig/Vtb: $(COV_SOURCES) $(wildcard dv/top/* dv/top_trig/* dv/model/*) $(TRIG_REGS)
+$(COV_DIR)/anl/Vtb: $(COV_SOURCES) $(wildcard dv/top/* dv/top_anl/* dv/model/*) $(ANL_REGS)
+
+# The C models are compiled as C, as the simulator does, and linked as objects
+# (arguments: C files, object folder)
+cov_models = mkdir -p $(2) && for file in $(1); do \
+                 gcc -O2 -Idv/model -c $$file -o $(2)/$$(basename $$file .c).o || exit 1; done
+cov_objects = $(addprefix $(abspath $(2))/,$(notdir $(patsubst %.c,%.o,$(1))))
+
+$(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_TOP_BENCHES))): $(COV_DIR)/%/Vtb:
+	@mkdir -p $(@D)
+	@$(call cov_models,$(COV_C_$*),$(@D)/models)
+	verilator $(COV_VL_FLAGS) $(COV_OPTS_$*) -f $(COV_FILES_$*) $(COV_VL_FILES) \
+	    $(call cov_objects,$(COV_C_$*),$(@D)/models) -LDFLAGS -lz --top-module tb_$* -o Vtb -Mdir $(@D) \
+	    > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build of tb_$*"; exit 1; }
+
+$(COV_DIR)/unit/%/Vtb: $(COV_SOURCES) dv/unit/%/files.f dv/unit/%/tb.sv
+	@mkdir -p $(@D)
+	@$(call cov_models,$(wildcard dv/unit/$*/*.c),$(@D)/models)
+	verilator $(COV_VL_FLAGS) -Idv/unit/$* -f dv/unit/$*/files.f $(COV_VL_FILES) \
+	    $(call cov_objects,$(wildcard dv/unit/$*/*.c),$(@D)/models) --top-module tb -o Vtb -Mdir $(@D) \
+	    > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build of unit $*"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# A run passes when the testbench exits 0, prints TEST PASSED and leaves its
+# coverage data (arguments: binary, log, data file, seed, plusargs).
+cov_run = $(1) +verilator+seed+$(4) +verilator+coverage+file+$(3) $(5) > $(2) 2>&1; \
+          rc=$$?; if [ $$rc -ne 0 ] || ! grep -q "TEST PASSED" $(2) || [ ! -s $(3) ]; then \
+              tail -n 20 $(2); echo "FAIL: $(2) (exit $$rc)"; exit 1; fi
+
+# One top-level run (arguments: bench, test, seed)
+define cov_top_rule
+cov-run-$(1)-$(2)-$(3): $(COV_DIR)/$(1)/Vtb
+	@mkdir -p $(COV_DIR)/$(1)/$(2)
+	@$$(call cov_run,$(COV_DIR)/$(1)/Vtb,$(COV_DIR)/$(1)/$(2)/run_seed$(3).log,$(COV_DIR)/data/$(1)_$(2)_$(3).dat,$(3),+test=$(2) +ring_dump=$(COV_DIR)/$(1)/$(2)/ring_seed$(3).txt $(COV_ARGS_$(1)_$(2)))
+	@echo "PASS: tb_$(1) $(2) seed $(3) under coverage"
+endef
+
+# One unit run (arguments: unit, seed)
+define cov_unit_rule
+cov-run-unit-$(1)-$(2): $(COV_DIR)/unit/$(1)/Vtb
+	@$$(call cov_run,$(COV_DIR)/unit/$(1)/Vtb,$(COV_DIR)/unit/$(1)/run_seed$(2).log,$(COV_DIR)/data/unit_$(1)_$(2).dat,$(2),)
+	@echo "PASS: unit $(1) seed $(2) under coverage"
+endef
+
+$(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)), \
+    $(eval $(call cov_top_rule,$(b),$(firstword $(subst :, ,$(r))),$(lastword $(subst :, ,$(r)))))))
+$(foreach u,$(COV_UNITS),$(foreach s,$(shell cat dv/unit/$(u)/seeds 2>/dev/null || echo 1), \
+    $(eval $(call cov_unit_rule,$(u),$(s)))))
+
+.PHONY: $(COV_RUN_TARGETS)

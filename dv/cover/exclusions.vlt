@@ -1,0 +1,5 @@
+// =============================================================================
+// exclusions.vlt : coverage exclusions, each with its reason
+// =============================================================================
+
+`verilator_config
