@@ -570,7 +570,7 @@
   // Sampled in the middle of each cycle; a pulse starts at the edge before
   always @(negedge core_clk) begin
     for (int q = 0; q < SEQS; q++) begin
-      if (trig_out[q] === 1'bx || trig_out[q] === 1'bz)
+      if ($isunknown(trig_out[q]))
         if (core_rst_n === 1'b1) error($sformatf("trig_out[%0d] unknown", q));
       if (trig_out[q] === 1'b1 && !out_prev[q]) begin
         pulse_t p;
