@@ -279,6 +279,9 @@ module tb_top;
   localparam int MP_EXPRESS = 0;
   localparam int MP_START   = 1;
   localparam int MP_CONT    = 2;
+  localparam int MP_VERIFY  = 3;
+  localparam int MP_RESPOND = 4;
+  localparam int MP_BAD_SMD = 5;
 
   byte unsigned code_table[16] = '{8'hD5, 8'hE6, 8'h4C, 8'h7F, 8'hB3, 8'h61, 8'h52, 8'h9E,
                                    8'h2A, 8'h07, 8'h19, 8'hE6, 8'h4C, 8'h7F, 8'hB3, 8'h00};
@@ -324,6 +327,9 @@ module tb_top;
     case (kind)
       MP_EXPRESS: put_data(code_table[0]);
       MP_START:   put_data(code_table[1+frame_number]);
+      MP_VERIFY:  put_data(code_table[9]);
+      MP_RESPOND: put_data(code_table[10]);
+      MP_BAD_SMD: put_data(8'h5D);
       default: begin
         put_data(code_table[5+frame_number]);
         put_data(code_table[11+frag]);
@@ -1829,6 +1835,51 @@ module tb_top;
   endtask
 
   // Random traffic, errors, line events and backpressure
+  // Verify, respond and bad SMD mPackets, a fragment-count break, a start
+  // while a frame is open, a continuation with none open and a short
+  // fragment, on three ports with preemption handling and one without
+  task automatic test_preempt_errors();
+    default_clocks();
+    port_preempt = '{1, 1, 1, 0};
+    bring_up();
+    wait_locked(60000.0);
+    for (int round = 0; round < 4; round++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        byte unsigned frame[];
+        int number = frame_number[p];
+        int next = (number + 1) & 3;
+        make_frame(64, frame);
+        compose(MP_VERIFY, 0, 0, frame, 0, frame.size(), 1'b0);
+        void'(send_next(p));
+        compose(MP_RESPOND, 0, 0, frame, 0, frame.size(), 1'b0);
+        void'(send_next(p));
+        compose(MP_BAD_SMD, 0, 0, frame, 0, frame.size(), 1'b1);
+        void'(send_next(p));
+        make_frame(400, frame);
+        compose(MP_START, number, 0, frame, 0, 200, 1'b0);
+        void'(send_next(p));
+        compose(MP_CONT, number, 1, frame, 200, frame.size(), 1'b1);
+        void'(send_next(p));
+        compose(MP_START, number, 0, frame, 0, 200, 1'b0);
+        void'(send_next(p));
+        compose(MP_START, next, 0, frame, 0, 200, 1'b0);
+        void'(send_next(p));
+        compose(MP_CONT, next, 0, frame, 200, frame.size(), 1'b1);
+        void'(send_next(p));
+        compose(MP_CONT, number, 0, frame, 200, frame.size(), 1'b1);
+        void'(send_next(p));
+        compose(MP_START, number, 0, frame, 0, 30, 1'b0);
+        void'(send_next(p));
+        compose(MP_CONT, number, 0, frame, 30, frame.size(), 1'b1);
+        void'(send_next(p));
+        frame_number[p] = (next + 1) & 3;
+      end
+      while (pcs_backlog(0) > 4) @(posedge core_clk);
+    end
+    drain();
+    finish_test(200);
+  endtask
+
   task automatic test_random();
     real traffic_ns = 20000.0;
     for (int p = 0; p < PORTS; p++) begin
@@ -1930,6 +1981,7 @@ module tb_top;
       "reset_port":   test_reset_port();
       "reset_core":   test_reset_core();
       "random":       test_random();
+      "preempt_errors": test_preempt_errors();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

@@ -22,7 +22,8 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-step test-top-bufends test-top-timer test-top-axierr \
              test-top-reset-port test-top-reset-core test-top-bigrec test-top-lines \
              test-top-stall test-top-clockloss test-top-config test-top-random \
-             test-top-pcapng test-top-closetable test-top-verilator test-model
+             test-top-pcapng test-top-closetable test-top-preempt-errors test-top-verilator \
+             test-model
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -86,6 +87,9 @@ test-top-timer:
 
 test-top-closetable:
 	$(call top_run,closetable,24,)
+
+test-top-preempt-errors:
+	$(call top_run,preempt_errors,25,)
 
 test-top-axierr:
 	$(call top_run,axierr,10,)
