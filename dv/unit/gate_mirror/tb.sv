@@ -203,6 +203,63 @@ module tb;
     list_len = len;
   endtask
 
+  // Reset values, every RW register read back within its field, and admin
+  // rows read back through INDEX
+  task automatic check_registers();
+    logic [11:0] offsets[12] = '{`ISL_GM_CTRL, `ISL_GM_LIST_LEN, `ISL_GM_BASE_NS, `ISL_GM_BASE_SEC_LO,
+                                `ISL_GM_BASE_SEC_HI, `ISL_GM_CYCLE, `ISL_GM_EXTENSION, `ISL_GM_CHANGE_NS,
+                                `ISL_GM_CHANGE_SEC_LO, `ISL_GM_CHANGE_SEC_HI, `ISL_GM_INDEX,
+                                `ISL_GM_OPER_LEN};
+    logic [31:0] values[11] = '{32'h0000_0001, 32'h0000_03E8, 32'h3B9A_C9FF, 32'hA5A5_5A5A,
+                                32'h0000_1234, 32'h0012_3456, 32'h0000_0789, 32'h1234_5678,
+                                32'h5A5A_A5A5, 32'h0000_4321, 32'h0001_0155};
+    logic [31:0] rd;
+    foreach (offsets[i]) begin
+      reg_read(offsets[i], rd);
+      check(rd == 32'd0, $sformatf("register 0x%03h reads 0x%08h after reset", offsets[i], rd));
+    end
+    reg_read(`ISL_GM_CURRENT, rd);
+    check(rd == 32'd0, $sformatf("CURRENT reads 0x%08h after reset", rd));
+    foreach (values[i]) begin
+      reg_write(offsets[i], values[i]);
+      reg_read(offsets[i], rd);
+      check(rd == values[i], $sformatf("register 0x%03h reads 0x%08h after 0x%08h", offsets[i], rd,
+                                       values[i]));
+    end
+    reg_write(`ISL_GM_CTRL, 32'd0);
+    reg_write(`ISL_GM_INDEX, 32'd0);
+    for (int k = 0; k < 4; k++) write_entry(k, 8'h3C ^ k, 100 + 7 * k);
+    reg_read(`ISL_GM_INDEX, rd);
+    check(rd == 32'd4, $sformatf("INDEX reads %0d after four entries", rd));
+    for (int k = 0; k < 4; k++) begin
+      reg_write(`ISL_GM_INDEX, 32'(k));
+      reg_read(`ISL_GM_GATES, rd);
+      check(rd == 32'(8'h3C ^ k), $sformatf("admin entry %0d gates 0x%02h", k, rd));
+      reg_read(`ISL_GM_INTERVAL, rd);
+      check(rd == 32'(100 + 7 * k), $sformatf("admin entry %0d interval %0d", k, rd));
+    end
+  endtask
+
+  // The operational list of a commit read back (arguments: length, cycle,
+  // extension, every interval)
+  task automatic check_oper(input int len, input longint cycle, input longint ext, input int ivl);
+    logic [31:0] rd;
+    reg_read(`ISL_GM_OPER_LEN, rd);
+    check(rd == 32'(len), $sformatf("OPER_LEN %0d, expected %0d", rd, len));
+    reg_read(`ISL_GM_OPER_CYCLE, rd);
+    check(rd == 32'(cycle), $sformatf("OPER_CYCLE %0d, expected %0d", rd, cycle));
+    reg_read(`ISL_GM_OPER_EXT, rd);
+    check(rd == 32'(ext), $sformatf("OPER_EXT %0d, expected %0d", rd, ext));
+    reg_read(`ISL_GM_CURRENT, rd);
+    check(rd[17], "CURRENT does not show a running list");
+    for (int k = 0; k < len; k += len / 4) begin
+      reg_write(`ISL_GM_INDEX, 32'h0001_0000 | 32'(k));
+      reg_read(`ISL_GM_INTERVAL, rd);
+      check(rd == 32'(ivl), $sformatf("operational entry %0d interval %0d, expected %0d", k, rd, ivl));
+    end
+    reg_write(`ISL_GM_INDEX, 32'd0);
+  endtask
+
   task automatic write_entry(input int k, input int g, input int ivl);
     reg_write(`ISL_GM_INDEX, 32'(k));
     reg_write(`ISL_GM_GATES, 32'(g));
@@ -772,6 +829,7 @@ module tb;
     wait_ns(3000);
     reg_read(`ISL_GM_STATUS, rd);
     check(!rd[`ISL_GM_ST_RUNNING], "running after reset");
+    check_registers();
 
     // Step while idle, to a PTP time past one second
     do_step(1500, 64'd1000000000 + 64'd314159);
@@ -784,6 +842,7 @@ module tb;
     wait_change(1000);
     reg_read(`ISL_GM_STATUS, rd);
     check(rd[`ISL_GM_ST_RUNNING] && !rd[`ISL_GM_ST_PENDING], "list running after the change");
+    check_oper(1024, 1024 * 64 - 100, 0, 64);
 
     // Commit while the old bank is still read, then a change too close to
     // its time, both refused
