@@ -78,13 +78,19 @@ module isl_corr_role_cover (
     end
   end
 
-  covergroup cg_port_role @(posedge clk);
-    cp_independent: coverpoint seen[0] iff (rst_n) {bins seen = {1'b1};}
-    cp_ingress: coverpoint seen[`ISL_CORR_ROLE_INGRESS] iff (rst_n) {bins seen = {1'b1};}
-    cp_egress: coverpoint seen[`ISL_CORR_ROLE_EGRESS] iff (rst_n) {bins seen = {1'b1};}
+  covergroup cg_port_role with function sample (bit independent, bit ingress, bit egress);
+    cp_independent: coverpoint independent {bins seen = {1'b1};}
+    cp_ingress: coverpoint ingress {bins seen = {1'b1};}
+    cp_egress: coverpoint egress {bins seen = {1'b1};}
   endgroup
 
   cg_port_role u_cg_role = new();
+
+  always @(posedge clk) begin
+    if (rst_n && seen != 3'd0) begin
+      u_cg_role.sample(seen[0], seen[`ISL_CORR_ROLE_INGRESS], seen[`ISL_CORR_ROLE_EGRESS]);
+    end
+  end
 
 endmodule
 

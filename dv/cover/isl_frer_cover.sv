@@ -46,8 +46,8 @@ module isl_frer_pipe_cover (
   // ===========================================================================
   // Verdicts
   // ===========================================================================
-  covergroup cg_frer_verdict @(posedge clk);
-    cp_kinds: coverpoint verdict_kinds iff (rst_n && verdict_valid) {
+  covergroup cg_frer_verdict with function sample (bit [`ISL_FK_W-1:0] kinds);
+    cp_kinds: coverpoint kinds {
       bins in_order = {4'b0000};
       bins duplicate = {4'b0001};
       bins lost = {4'b0010};
@@ -57,6 +57,12 @@ module isl_frer_pipe_cover (
   endgroup
 
   cg_frer_verdict u_cg_verdict = new();
+
+  always @(posedge clk) begin
+    if (rst_n && verdict_valid) begin
+      u_cg_verdict.sample(verdict_kinds);
+    end
+  end
 
 endmodule
 
