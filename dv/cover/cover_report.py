@@ -4,8 +4,9 @@
 # =============================================================================
 """Read a merged coverage database and judge it.
 
-Line and branch points of files under rtl/ are summed over every instance and
-testbench, since each build names its hierarchy differently. The totals are
+Line and branch points of files under rtl/ are summed over every instance,
+parameter set and testbench, since each build names its hierarchy and its
+parameterized modules differently. The totals are
 also taken from the coverage tool's own summary of the same points, and the
 two must agree. Every cover point named in the points list must be present and
 hit, and no cover point may be missing from the list.
@@ -101,10 +102,13 @@ def main():
     listed = read_points_list(args.points)
     entries = read_database(args.database)
 
-    # Line and branch points of the RTL, without the instance name
+    # Line and branch points of the RTL, without the instance name and the
+    # parameter suffix that Verilator adds to a module's name
     code = collections.Counter()
     for fields, count in entries:
         if fields["t"] in ("line", "branch") and fields["f"].startswith("rtl/"):
+            fields = dict(fields)
+            fields["page"] = re.sub(r"__P\d+$", "", fields.get("page", ""))
             key = tuple((k, v) for k, v in sorted(fields.items()) if k != "h")
             code[key] += count
 
