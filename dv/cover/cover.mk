@@ -19,37 +19,36 @@ COV_VL_FILES  := -f dv/cover/cover.f dv/cover/exclusions.vlt
 # -----------------------------------------------------------------------------
 # Testbenches
 # -----------------------------------------------------------------------------
-# Top-level testbenches: name, file list, top module, C sources, options
+# Top-level testbenches: file list, C sources and include folders of each
 COV_TOP_BENCHES := top trig anl
 
 COV_FILES_top := $(TOP_FILES)
 COV_C_top     := $(TOP_MODEL)
 COV_OPTS_top  := -Idv/top -I$(BUILD)/top/sw
-COV_REGS_top  := $(TOP_REGS)
 
 COV_FILES_trig := $(TRIG_FILES)
 COV_C_trig     := $(TRIG_MODEL)
 COV_OPTS_trig  := -Idv/top -Idv/top_trig -I$(BUILD)/top_trig/sw
-COV_REGS_trig  := $(TRIG_REGS)
 
 COV_FILES_anl := $(ANL_FILES)
 COV_C_anl     := $(ANL_MODEL)
 COV_OPTS_anl  := -Idv/top -Idv/top_anl -I$(BUILD)/top_anl/sw
-COV_REGS_anl  := $(ANL_REGS)
 
-# Unit testbenches that reach logic the top level does not
+# Unit testbenches that reach logic the top level does not. The trigger input
+# unit is left out because the top-level tests reach every point it reaches.
 COV_UNITS ?= async_fifo bus_sync ram time_base regs dma stream_id gate_mirror preempt_tracker frer \
-             stats lat_corr trigger_seq record_builder hdr_parser event_lane event_merger event_builder \
-             trig_in
+             stats lat_corr trigger_seq record_builder hdr_parser event_lane event_merger event_builder
 
 # -----------------------------------------------------------------------------
-# Runs (testbench:test:seed, plusargs after a second colon list)
+# Runs (testbench:test:seed)
 # -----------------------------------------------------------------------------
-# The tests and seeds are those of the simulator's targets. test-top-config is
-# left out because under Verilator it stops on a register checker assertion
-# that the simulator does not report (see doc/verification.rst).
-COV_RUNS_top  := smoke:1 throughput:2 step:7 bufends:8 timer:9 axierr:10 reset_port:11 \
-                 reset_core:12 bigrec:15 lines:16 stall:17 clockloss:18 closetable:24 random:21
+# The tests and seeds are those of the simulator's targets. Left out are the
+# self-tests without the design, the timing tests (100 us of settling each),
+# test-trig-latency and test-anl-frer-trig, which fail in both simulators,
+# the LATCOMP limit tests and test-anl-sid (4 M cycles).
+COV_RUNS_top  := smoke:1 throughput:2 silent:5 tie:6 step:7 bufends:8 timer:9 axierr:10 \
+                 reset_port:11 reset_core:12 abstime:13 pcap:14 bigrec:15 lines:16 stall:17 \
+                 clockloss:18 config:19 closetable:24 preempt_errors:25 random:21
 COV_RUNS_trig := ontime:31 midframe:33 window:34 tin:35 late:36 step:37 stop:38 stop_axierr:39
 COV_RUNS_anl  := frer:51 stats:53 corr:54 sid_full:56
 
@@ -61,12 +60,16 @@ COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),c
 
 .PHONY: coverage cov-runs
 
+# Every run is tried and the data of the passing ones is judged, so the
+# figures are reported even when a build or run fails. The target then fails.
 coverage:
 	@rm -rf $(COV_DIR)/data && mkdir -p $(COV_DIR)/data
-	$(MAKE) --no-print-directory -j $(COV_JOBS) cov-runs
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
+	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs; runs=$$?; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
 	python3 dv/cover/cover_report.py $(COV_DIR)/merged.dat --points dv/cover/points.txt \
-	    --report $(COV_DIR)/report.txt --threshold $(COV_THRESHOLD)
+	    --report $(COV_DIR)/report.txt --threshold $(COV_THRESHOLD); report=$$?; \
+	[ $$runs -eq 0 ] || echo "coverage: a build or run failed"; \
+	[ $$runs -eq 0 ] && [ $$report -eq 0 ]
 
 cov-runs: $(COV_RUN_TARGETS)
 
@@ -77,8 +80,10 @@ COV_SOURCES := $(wildcard rtl/*.v rtl/lib/*.v rtl/include/*.vh dv/cover/*.sv dv/
                  dv/checkers/*.sv dv/models/*.v)
 
 $(COV_DIR)/top/Vtb: $(COV_SOURCES) $(wildcard dv/top/* dv/model/*) $(TOP_REGS)
-$(COV_DIR)/trig/Vtb: $(COV_SOURCES) $(wildcard dv/top/* dv/top_trig/* dv/model/*) $(TRIG_REGS)
-$(COV_DIR)/anl/Vtb: $(COV_SOURCES) $(wildcard dv/top/* dv/top_anl/* dv/model/*) $(ANL_REGS)
+$(COV_DIR)/trig/Vtb: $(COV_SOURCES) $(filter-out dv/top/tb_top.sv,$(wildcard dv/top/*)) \
+                     $(wildcard dv/top_trig/* dv/model/*) $(TRIG_REGS)
+$(COV_DIR)/anl/Vtb: $(COV_SOURCES) $(filter-out dv/top/tb_top.sv,$(wildcard dv/top/*)) \
+                    $(wildcard dv/top_anl/* dv/model/*) $(ANL_REGS)
 
 # The C models are compiled as C, as the simulator does, and linked as objects
 # (arguments: C files, object folder)
@@ -93,7 +98,9 @@ $(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_TOP_BENCHES))): $(COV_DIR)/%/Vtb:
 	    $(call cov_objects,$(COV_C_$*),$(@D)/models) -LDFLAGS -lz --top-module tb_$* -o Vtb -Mdir $(@D) \
 	    > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build of tb_$*"; exit 1; }
 
-$(COV_DIR)/unit/%/Vtb: $(COV_SOURCES) dv/unit/%/files.f dv/unit/%/tb.sv
+$(foreach u,$(COV_UNITS),$(eval $(COV_DIR)/unit/$(u)/Vtb: $(wildcard dv/unit/$(u)/*)))
+
+$(COV_DIR)/unit/%/Vtb: $(COV_SOURCES)
 	@mkdir -p $(@D)
 	@$(call cov_models,$(wildcard dv/unit/$*/*.c),$(@D)/models)
 	verilator $(COV_VL_FLAGS) -Idv/unit/$* -f dv/unit/$*/files.f $(COV_VL_FILES) \
@@ -104,10 +111,11 @@ $(COV_DIR)/unit/%/Vtb: $(COV_SOURCES) dv/unit/%/files.f dv/unit/%/tb.sv
 # Runs
 # -----------------------------------------------------------------------------
 # A run passes when the testbench exits 0, prints TEST PASSED and leaves its
-# coverage data (arguments: binary, log, data file, seed, plusargs).
-cov_run = $(1) +verilator+seed+$(4) +verilator+coverage+file+$(3) $(5) > $(2) 2>&1; \
-          rc=$$?; if [ $$rc -ne 0 ] || ! grep -q "TEST PASSED" $(2) || [ ! -s $(3) ]; then \
-              tail -n 20 $(2); echo "FAIL: $(2) (exit $$rc)"; exit 1; fi
+# coverage data. Only the data of a passing run is kept (arguments: binary,
+# log, data file, seed, plusargs).
+cov_run = rm -f $(3) $(3).run; $(1) +verilator+seed+$(4) +verilator+coverage+file+$(3).run $(5) > $(2) 2>&1; \
+          rc=$$?; if [ $$rc -ne 0 ] || ! grep -q "TEST PASSED" $(2) || [ ! -s $(3).run ]; then \
+              rm -f $(3).run; tail -n 20 $(2); echo "FAIL: $(2) (exit $$rc)"; exit 1; fi; mv $(3).run $(3)
 
 # One top-level run (arguments: bench, test, seed)
 define cov_top_rule
