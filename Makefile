@@ -30,7 +30,7 @@ TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(INTEG_TESTS) $(TOP_TESTS)
 
 # The checks that every landing runs
 ci:
-	@dv/scripts/run_checks.sh $(JOBS) lint elab $(TEST_TARGETS) mutants mutants-equiv formal
+	@dv/scripts/run_checks.sh $(JOBS) lint elab $(TEST_TARGETS) mutants mutants-equiv formal coverage
 
 # -----------------------------------------------------------------------------
 # Lint

@@ -116,71 +116,76 @@ only with no mismatch and more checks than the test's minimum.
 
 The following table lists the tests.
 
-=========================  ==================================================  ==================
-Target                     What it checks                                      Covers
-=========================  ==================================================  ==================
-``test-top-selftest``      model decoding of known mPackets, record matching   environment
-                           that fails on a wrong field, PCS lane placement at
-                           four clock offsets against a wire monitor, memory
-                           model with an error burst (no design)
-``test-top-smoke``         one frame per port, every field against the model   capture path
-``test-top-throughput``    four ports at line rate for 20 us, 64 to 9,216      line-rate target,
-                           octets with 65-octet frames in half the traffic,    DR-13
-                           preempted frames with express frames between
-                           fragments, snap 128, 80 % acceptance, responses
-                           within 2 us, 4 KiB buffers, no drop
-``test-top-timing``        identical frames at one instant on four ports at    timestamp target,
-                           +100, -100, +50 and +25 ppm after 100 us, the       DR-12
-                           +/-100 ppm pair within 1.0 ns
-``test-top-timing-sweep``  the same at +10, 0, -10 and -25 ppm, every pair     DR-12
-                           within 1.0 ns
-``test-top-silent``        three ports at line rate and one silent, no stall   corner case,
-                           and no loss                                         DR-06 watermarks
-``test-top-tie``           identical frames at one instant on ports with       DR-06
-                           identical clocks, ring order of equal keys
-``test-top-step``          a backward and a forward step with line-rate        DR-08
-                           traffic, markers, epochs and linear times
-``test-top-bufends``       record sizes from 40 to 160 octets meeting every    DR-04
-                           buffer end, every pad length seen
-``test-top-timer``         timer close of a nearly empty 1 MiB buffer, then    DR-04
-                           line rate with no loss
-``test-top-axierr``        SLVERR on a middle data burst under load, error     DR-07
-                           completion, restart, marker first, exactly once
-``test-top-reset-port``    each port reset alone in mid-frame, an mPacket in   DR-10
-                           the first cycle after each reset, exactly once
-``test-top-reset-core``    core reset alone under traffic, a register read in  DR-10
-                           the first cycle after it, exactly once afterwards
-``test-top-abstime``       monotonic time against the end of the core reset,   time base
-                           through ``pps_out`` and the timestamp constant
-``test-top-bigrec``        records longer than a 4 KiB buffer dropped with     staging drops
-                           staging markers
-``test-top-lines``         line events of every kind, and none reported        line events
-                           before a port has taken its configuration
-``test-top-stall``         host memory stops taking beats for 25.6 us at line  staging drops,
-                           rate, drops counted by the packer and not by the    exactly once
-                           builders
-``test-top-clockloss``     a receive clock stops for 10 us in mid-frame, the   truncation,
-                           frame is closed as truncated and reception resumes  exactly once
-                           after a ``/T/``
-``test-top-config``        capture filter with two masks, latency              capture filter,
-                           compensation of 0.5 to 1,000 ns, maximum length     timestamps
-                           1,000 with giants, 20 % errors, BLD_FILTERED
-``test-top-random``        random traffic, errors, line events, clock          all
-                           offsets, snap, buffer size and backpressure on
-                           three seeds
-``test-top-pcapng``        every template frame captured whole, the ring       capture format
-                           converted to pcapng and every frame decoded by
-                           tshark, every record's header as a packet comment
-``test-top-closetable``    4 KiB buffers closed by a 40-cycle timer at line    close table full,
-                           rate, completion responses held back 12 us so the   timer close under
-                           close table fills, every staging drop accounted     load
-                           to its marker
-``test-top-verilator``     the testbench built with Verilator and run on       second simulator
-                           smoke, bufends, timer and closetable, the timer
-                           ring decoded by tshark
-``test-model``             the analysis model against hand-computed cases      environment
-                           (CRC-64 check value, hashes, fragment-count wrap)
-=========================  ==================================================  ==================
+============================  ==================================================  ==================
+Target                        What it checks                                      Covers
+============================  ==================================================  ==================
+``test-top-selftest``         model decoding of known mPackets, record matching   environment
+                              that fails on a wrong field, PCS lane placement at
+                              four clock offsets against a wire monitor, memory
+                              model with an error burst (no design)
+``test-top-smoke``            one frame per port, every field against the model   capture path
+``test-top-throughput``       four ports at line rate for 20 us, 64 to 9,216      line-rate target,
+                              octets with 65-octet frames in half the traffic,    DR-13
+                              preempted frames with express frames between
+                              fragments, snap 128, 80 % acceptance, responses
+                              within 2 us, 4 KiB buffers, no drop
+``test-top-timing``           identical frames at one instant on four ports at    timestamp target,
+                              +100, -100, +50 and +25 ppm after 100 us, the       DR-12
+                              +/-100 ppm pair within 1.0 ns
+``test-top-timing-sweep``     the same at +10, 0, -10 and -25 ppm, every pair     DR-12
+                              within 1.0 ns
+``test-top-silent``           three ports at line rate and one silent, no stall   corner case,
+                              and no loss                                         DR-06 watermarks
+``test-top-tie``              identical frames at one instant on ports with       DR-06
+                              identical clocks, ring order of equal keys
+``test-top-step``             a backward and a forward step with line-rate        DR-08
+                              traffic, markers, epochs and linear times
+``test-top-bufends``          record sizes from 40 to 160 octets meeting every    DR-04
+                              buffer end, every pad length seen
+``test-top-timer``            timer close of a nearly empty 1 MiB buffer, then    DR-04
+                              line rate with no loss
+``test-top-axierr``           SLVERR on a middle data burst under load, error     DR-07
+                              completion, restart, marker first, exactly once
+``test-top-reset-port``       each port reset alone in mid-frame, an mPacket in   DR-10
+                              the first cycle after each reset, exactly once
+``test-top-reset-core``       core reset alone under traffic, a register read in  DR-10
+                              the first cycle after it, exactly once afterwards
+``test-top-abstime``          monotonic time against the end of the core reset,   time base
+                              through ``pps_out`` and the timestamp constant
+``test-top-bigrec``           records longer than a 4 KiB buffer dropped with     staging drops
+                              staging markers
+``test-top-lines``            line events of every kind, and none reported        line events
+                              before a port has taken its configuration
+``test-top-stall``            host memory stops taking beats for 25.6 us at line  staging drops,
+                              rate, drops counted by the packer and not by the    exactly once
+                              builders
+``test-top-clockloss``        a receive clock stops for 10 us in mid-frame, the   truncation,
+                              frame is closed as truncated and reception resumes  exactly once
+                              after a ``/T/``
+``test-top-config``           capture filter with two masks, latency              capture filter,
+                              compensation of 0.5 to 1,000 ns, maximum length     timestamps
+                              1,000 with giants, 20 % errors, BLD_FILTERED
+``test-top-random``           random traffic, errors, line events, clock          all
+                              offsets, snap, buffer size and backpressure on
+                              three seeds
+``test-top-pcapng``           every template frame captured whole, the ring       capture format
+                              converted to pcapng and every frame decoded by
+                              tshark, every record's header as a packet comment
+``test-top-closetable``       4 KiB buffers closed by a 40-cycle timer at line    close table full,
+                              rate, completion responses held back 12 us so the   timer close under
+                              close table fills, every staging drop accounted     load
+                              to its marker
+``test-top-preempt-errors``   verify, respond and bad SMD mPackets, a fragment-   tracker decisions,
+                              count break, a start while a frame is open, a       mPacket kinds
+                              continuation with none open and a short fragment,
+                              on three ports with preemption handling and one
+                              without
+``test-top-verilator``        the testbench built with Verilator and run on       second simulator
+                              smoke, bufends, timer and closetable, the timer
+                              ring decoded by tshark
+``test-model``                the analysis model against hand-computed cases      environment
+                              (CRC-64 check value, hashes, fragment-count wrap)
+============================  ==================================================  ==================
 
 Every frame record's word 2 bits 31:29 and word 3 are compared with the
 analysis model in every top-level test. Records that depend on a preemptable
@@ -416,6 +421,63 @@ proved equivalent               3      35, 47, 55
 waived                          5      16, 18, 34, 61, 64
 ==============================  =====  ==========================================
 
+2.6 Coverage
+------------
+
+Line, branch and cover point coverage is measured under Verilator
+(``make coverage``), because the simulator counts none. The three top-level
+testbenches and a set of unit testbenches are built with line and user
+coverage and with assertions on, so the bound checkers of ``dv/checkers`` stay
+active. Each runs the tests and seeds of its simulator targets, up to
+``COV_JOBS`` at a time, and a run counts only when it prints ``TEST PASSED``.
+The random start state of the simulator targets is not applied, because
+Verilator randomizes the testbench's variables with the design's.
+``verilator_coverage`` merges the data, and ``dv/cover/cover_report.py``
+judges it.
+
+Only files under ``rtl/`` are measured. A line or branch point is the
+coverage tool's own point, summed over every instance and testbench, and the
+totals must agree with the tool's summary of the same points. Line and branch
+coverage must each reach 90 %. Exclusions are made only in
+``dv/cover/exclusions.vlt``, each with its reason.
+
+The cover points are covergroups and cover properties in ``dv/cover``, bound
+into the units whose interfaces they observe, so every testbench that holds a
+unit also counts its points. They are compiled into the coverage builds only.
+``dv/cover/points.txt`` lists every point, and each must be hit. A point that
+is missing from the data, a point in the data that is not listed, an unparsed
+line of the data or a failed build or run fails the target.
+
+The following table gives the groups of cover points.
+
+=======================  ==================================================
+Group                    Points
+=======================  ==================================================
+record types             every record type, from the record builders and
+                         the packer, and every drop source
+mPackets                 every KIND, every CHECK value, every line-event
+                         kind and every error flag of a frame record, and
+                         GATE_CLOSED, GUARD and PT_GATE
+gate states              gate open or closed at the first and at the last
+                         octet, without and with a list change whose time
+                         falls inside the mPacket, and a close between an
+                         open first and last octet
+trigger sequencers       arm, disarm, count, stage completion, timer hold,
+                         window expiry by an event and by a token, jumps
+                         back and to the same or a later stage, firing,
+                         firing with capture stop, late firing
+FRER                     each verdict, take-any, reset timeout, the window
+                         advanced across the sequence number wrap and a
+                         frame passed behind it
+latency correlator       insert, match, miss, late lookup, timeout by an
+                         operation and by the scrubber, negative latency,
+                         both refusals
+capture modes, roles     a lane item taken in each capture mode, a filtered
+                         mPacket, frame ends on ports of each role
+resets                   the core reset and each port reset alone, with
+                         data on the lanes
+=======================  ==================================================
+
 3 Results
 =========
 
@@ -456,6 +518,7 @@ Target                        Result  Figures
 ``test-top-pcapng``           pass    154 frames written, 154 decoded by tshark
 ``test-top-closetable``       pass    64 bursts outstanding at most, 105 of 105 buffers closed by
                                       the timer, 2,237 drops all in 3 staging markers
+``test-top-preempt-errors``   pass    177 records, every field and the analysis fields checked
 ``test-top-verilator``        pass    smoke, bufends, timer and closetable under Verilator
 ``test-trig-ontime``          pass    80 edges, each in its exact cycle
 ``test-trig-latency``         pass    worst decision 88.5 ns in every class; a gate closed at the
@@ -470,7 +533,7 @@ Target                        Result  Figures
 ``test-trig-latcomp-lane``    pass    worst decision 89.3 ns at the lane's LATCOMP limit
 ``test-trig-latcomp-marker``    pass    TRIGGER marker ahead of every later record at 89 ns
 ``test-anl-frer``             pass    7,425 analyzed frame ends, eight counters of every stream
-``test-anl-frer-trig``        fail    worst FRER decision 106.0 ns, mean 101.0 ns (3.1)
+``test-anl-frer-trig``        fail    worst FRER decision 106.0 ns, mean 101.0 ns (3.2)
 ``test-anl-stats``            pass    snapshot rows 0 to 127 at two keys around a step
 ``test-anl-corr``             pass    1,585 and 1,600 latency samples, 198 timeouts
 ``test-anl-sid``              pass    16,384 keys, every frame record's handle
@@ -491,7 +554,76 @@ Port clocks     Worst pair      Raw worst       Ports unlocked
 -10 / -25       0.529 ns        0.640 ns        -10 ppm
 ==============  ==============  ==============  ===================
 
-3.1 Known issues
+3.1 Coverage
+------------
+
+The figures below are from ``make coverage`` with three jobs, on the RTL before
+the time-left field of frame records and the latest parser and record lane
+changes, and the target has not been run since. They count the line and
+branch points of ``rtl/`` over every run that passed.
+
+The following table gives the coverage figures.
+
+=====================  =========================  ===========
+Figure                 Result                     Target
+=====================  =========================  ===========
+line points            96.1 % (1,584 of 1,648)    90 %
+branch points          95.0 % (2,718 of 2,860)    90 %
+cover points hit       79 of 89                   every one
+=====================  =========================  ===========
+
+The run holds 20 tests of ``tb_top``, 8 of ``tb_trig`` and 4 of ``tb_anl`` on
+the seeds of their targets, and 19 unit testbenches on each of their seeds.
+Left out are the self-tests, which run without the design, the timing tests,
+the LATCOMP limit tests and ``test-anl-sid`` for their length, and
+``test-trig-latency`` and ``test-anl-frer-trig``, which failed in both
+simulators when the runs were chosen. The following runs fail under Verilator alone (section 3.3), so
+their data is not counted and the target fails: ``test-top-config``, the unit
+testbenches of the registers, the record builder, the event lane and the event
+merger on each of their seeds, and seed 3 of the receive FIFO's. The capture
+packer's unit testbench does not build, because Verilator refuses its blocking
+and non-blocking assignments to ``item_valid``. No point is excluded. The whole target took 58 minutes on a shared machine under heavy
+load, with every testbench rebuilt, 73 runs passing and 15 failing.
+
+The following table lists the files with the most points not reached and the
+tests that would reach them.
+
+=============================  ======  ========  ======================================================
+File                           Lines   Branches  Test that would reach the points left
+=============================  ======  ========  ======================================================
+``isl_gate_step.v``            22/28   24/38     a step into the last cycle before a change, and one to
+                                                 or past the change time, with a list running
+``isl_capture_packer.v``       40/42   84/96     the capture packer's unit testbench, which does not
+                                                 build under Verilator
+``isl_gate_mirror.v``          43/49   33/40     a row access held while the list bank is busy, an
+                                                 INTERVAL write refused during a commit
+``isl_shadow_regs.v``          38/44   24/30     the registers' unit testbench (byte strobes, timed
+                                                 apply, refused GO), which fails under Verilator
+``isl_rx_delineate.v``         16/22   25/30     the receiver's unit testbench, not yet in the
+                                                 coverage runs
+``isl_record_builder.v``       3/5     31/38     builder drops and a full descriptor queue, in the
+                                                 record builder's unit testbench
+=============================  ======  ========  ======================================================
+
+The following table lists the cover points that no run hit and the test that
+must reach each.
+
+================================================  ================================================
+Cover point                                       Test that must reach it
+================================================  ================================================
+``cg_builder_record.cp_type.drop``,               a record buffer overrun at the top level, or the
+``cg_builder_record.cp_drop_source.recbuf``       record builder's unit testbench under Verilator
+``cg_builder_flags.cp_giant.set``,                ``test-top-config``, which stops under Verilator
+``cg_capture_mode.cp_mode.filtered``,
+``c_rec_filtered``
+``cg_builder_flags.cp_gate_closed.set``,          a ``tb_top`` test that programs gate lists
+``cg_builder_flags.cp_guard.set``,
+``cg_builder_flags.cp_pt_gate.set``
+``cg_gate_state.cp_state.change_closed_closed``   a list change inside an mPacket whose gate is
+``cg_gate_state.cp_state.change_open_open``       closed, or open, at both octets
+================================================  ================================================
+
+3.2 Known issues
 ----------------
 
 The following table lists the failing tests and the open findings.
@@ -504,9 +636,11 @@ Test                       Issue
 ``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
                            takes up to 8 cycles there, so the decision comes up to
                            106 ns after the deciding octet
+``coverage``               10 of 89 cover points are not hit, and 15 runs fail under
+                           Verilator alone (3.1, 3.3)
 =========================  ================================================================
 
-3.2 Verilator and random start state
+3.3 Verilator and random start state
 ------------------------------------
 
 The top-level testbench also builds under Verilator with ``--binary --timing``
@@ -517,8 +651,22 @@ off and the generated code split into smaller functions the build takes about
 two minutes on two cores, and ``make test`` runs smoke, bufends, timer and
 closetable under it. Under Verilator the config test stops at 282.88 ns on the
 bound assertion ``a_lag_never_rises`` of the register checker, which the other
-simulator does not report. It is not in the Verilator run and is not yet
-explained.
+simulator does not report. The unit testbench of the registers stops on the
+same assertion at 4.75 us on each of its seeds. The unit testbenches of the
+record builder, the event lane and the event merger report errors under
+Verilator on each of their seeds, and the receive FIFO's on seed 3. Each of
+these runs
+passes in the simulator. They are in ``make coverage``, which fails for them,
+and none is yet explained.
+
+The coverage builds also showed three testbench constructs that Verilator
+handles differently. A comparison with ``1'bx`` is true for a 0 in its
+two-state model, so ``tb_trig`` tests its trigger outputs with ``$isunknown``.
+The FRER unit testbench increments a sequence number in a statement of its
+own, and the trigger sequencer unit testbench packs its stage settings.
+Covergroups in ``dv/cover`` are sampled with arguments from an ``always``
+block, because a covergroup that read its module's signals counted the
+signals of one record builder in all four copies.
 
 The random start state of the design comes from the simulator option that
 ``SIM_RANDOM_INIT`` in ``tools/tools.mk`` passes. The random test, the
@@ -532,8 +680,9 @@ The following checks are not run in this release.
 =====================================  ==========================================================
 Check                                  State
 =====================================  ==========================================================
-Line and branch coverage               the top-level testbench builds under Verilator, no
-                                       coverage database is collected yet
+Coverage with a random start state     the coverage runs start from zeros, because Verilator
+                                       would randomize the testbench's variables as well
+Coverage of failing runs               runs that fail under Verilator alone add no data (3.1)
 Formal proofs                          the receive FIFO and the record lane only, both bounded
                                        (2.4); none for the event lane, FRER, the trigger
                                        sequencers or the capture packer

@@ -37,14 +37,15 @@ COV_OPTS_anl  := -Idv/top -Idv/top_anl -I$(BUILD)/top_anl/sw
 # Unit testbenches that reach logic the top level does not. The trigger input
 # unit is left out because the top-level tests reach every point it reaches.
 COV_UNITS ?= async_fifo bus_sync ram time_base regs dma stream_id gate_mirror preempt_tracker frer \
-             stats lat_corr trigger_seq record_builder hdr_parser event_lane event_merger event_builder
+             stats lat_corr trigger_seq record_builder hdr_parser event_lane event_merger event_builder \
+             capture_packer
 
 # -----------------------------------------------------------------------------
 # Runs (testbench:test:seed)
 # -----------------------------------------------------------------------------
 # The tests and seeds are those of the simulator's targets. Left out are the
 # self-tests without the design, the timing tests (100 us of settling each),
-# test-trig-latency and test-anl-frer-trig, which fail in both simulators,
+# test-trig-latency and test-anl-frer-trig, which failed in both simulators,
 # the LATCOMP limit tests and test-anl-sid (4 M cycles).
 COV_RUNS_top  := smoke:1 throughput:2 silent:5 tie:6 step:7 bufends:8 timer:9 axierr:10 \
                  reset_port:11 reset_core:12 abstime:13 pcap:14 bigrec:15 lines:16 stall:17 \

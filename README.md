@@ -105,11 +105,13 @@ through an AXI4-Lite slave.
 The test command is `make ci`. It runs `make lint` (Verilator and slang),
 `make elab` (the whole design read by synthesis with no latch, loop, undriven
 or multiply driven net), `make test` (unit, integration and the three
-top-level testbenches, one top-level run also under Verilator) and
+top-level testbenches, one top-level run also under Verilator),
 `make mutants` (deliberate one-line faults in copies of the RTL, table in
 `dv/mutants/table.csv`), `make mutants-equiv` (equivalence runs of the rows
-listed in `dv/mutants/equiv.csv`) and `make formal` (SymbiYosys proofs at small
-sizes, `dv/formal/`). `.ci/run` installs the packages the tests use
+listed in `dv/mutants/equiv.csv`), `make formal` (SymbiYosys proofs at small sizes,
+`dv/formal/`) and `make coverage` (line, branch and cover point coverage of
+the RTL under Verilator, cover points in `dv/cover`). `.ci/run` installs the
+packages the tests use
 (zlib, tshark, scapy) and calls it. A test listed in `dv/known_issues.txt` runs
 but does not fail the check. `make synth` runs outside CI. Layout
 (`make pnr`) is not set up yet.
@@ -137,6 +139,8 @@ measured each.
 | Mutants, 64 one-line faults drawn by script across the units | 56 killed, 3 proved equivalent, 5 waived (`dv/mutants/waivers.txt`) | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
+| Line and branch points of the RTL, 73 passing runs of the three top-level and 14 unit testbenches under Verilator | lines 96.1 %, branches 95.0 % (target 90 %) | `make coverage` |
+| Cover points of the test plan (`dv/cover/points.txt`) | 79 of 89 hit (target every one) | `make coverage` |
 
 ## Known issues
 
@@ -170,7 +174,14 @@ measured each.
   (parser, trigger sequencers, gate mirror, packer counters, correlator) were
   pipelined in two rounds. The worst path left runs from the FRER event queue
   into the trigger sequencers' watermark compare, between two units.
-- Layout, gate-level simulation, equivalence of the synthesized design and
-  coverage are not run. Formal proofs cover the receive FIFO and the record
+- `make coverage` fails. 10 of the test plan's 89 cover points are not hit
+  (builder drop markers, giants, filtered capture, gate flags in frame records
+  and two list changes inside an mPacket). `test-top-config` and the unit
+  testbenches of the registers, the record builder, the event lane, the event
+  merger and one seed of the receive FIFO pass in the simulator but fail under
+  Verilator, and the capture packer's unit testbench does not build there
+  (Islander-TSN Verification, sections 3.1 and 3.3).
+- Layout, gate-level simulation and equivalence of the synthesized design are
+  not run. Formal proofs cover the receive FIFO and the record
   lane, both bounded. The event lane, FRER, the trigger sequencers and the
   capture packer have none yet.
