@@ -18,6 +18,7 @@ include tools/tools.mk
 -include dv/top_trig/trig.mk
 -include dv/top_anl/anl.mk
 include dv/formal/formal.mk
+-include dv/cover/cover.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
@@ -29,7 +30,7 @@ TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(INTEG_TESTS) $(TOP_TESTS)
 
 # The checks that every landing runs
 ci:
-	@dv/scripts/run_checks.sh $(JOBS) lint elab $(TEST_TARGETS) mutants mutants-equiv formal
+	@dv/scripts/run_checks.sh $(JOBS) lint elab $(TEST_TARGETS) mutants mutants-equiv formal coverage
 
 # -----------------------------------------------------------------------------
 # Lint

@@ -25,7 +25,8 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-pcapng test-top-closetable test-top-gate test-top-gate-change \
              test-top-gate-step test-top-verilator test-model \
              test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix \
-             test-top-reset-open
+             test-top-reset-open \
+             test-top-preempt-errors
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -89,6 +90,9 @@ test-top-timer:
 
 test-top-closetable:
 	$(call top_run,closetable,24,)
+
+test-top-preempt-errors:
+	$(call top_run,preempt_errors,25,)
 
 test-top-axierr:
 	$(call top_run,axierr,10,)
