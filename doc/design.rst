@@ -740,6 +740,9 @@ Port                   Dir    Width        Description
 ``s_ev_data``          in     5 x 480      events, ``ISL_EV_*`` format
 ``s_wm_valid``         in     1            watermark token after the batch
 ``s_wm_time``          in     80           token time
+``s_vd_valid``         in     5            FRER verdict of slot k, two cycles after
+                                           the batch
+``s_vd_kinds``         in     5 x 4        verdict bits, ``ISL_FK_*``
 ``trig_out``           out    4            trigger outputs
 ``m_fire_valid``       out    1            fire notice, a one-cycle pulse
 ``m_fire_seq``         out    2            sequencer of the notice
@@ -750,7 +753,10 @@ Port                   Dir    Width        Description
 ``cfg_post_count``     out    32           POST_COUNT, to the capture packer
 =====================  =====  ===========  ==============================================
 
-A slot whose event has ``ISL_EV_WM`` set carries a time only. It matches no
+The events and the token come from the event lane's output register and are
+registered again at the unit's input. The verdicts come from FRER's verdict
+register and are used in the chain stage (section 8.2). A slot whose event has
+``ISL_EV_WM`` set carries a time only. It matches no
 stage, takes no part in the configuration apply, and expires windows like an
 event of that time. The token port carries the time of the event lane's
 watermark (bits 79:0 of its common part).
@@ -758,42 +764,39 @@ watermark (bits 79:0 of its common part).
 7.9 FRER ports
 --------------
 
-The following table lists the ports. ``S`` is 5, the number of event slots, and
-``ISL_EV_W`` is 480.
+The following table lists the ports. ``S`` is 5, the number of event slots,
+and ``ISL_EV_W`` is 480. The register bus, ``clk``, ``rst_n`` and
+``core_time`` (not used) are as before.
 
 =================  =========  ===============  ==================================================
 Port               Direction  Width            Description
 =================  =========  ===============  ==================================================
-``clk``            in         1                core clock
-``rst_n``          in         1                synchronous reset, active low
-``core_time``      in         80               core monotonic time (not used, see 4.1)
-``rb_valid``       in         1                register access, held until ``rb_ack``
-``rb_write``       in         1                1 for a write
-``rb_addr``        in         20               byte address, window 0x07000 to 0x07FFF
-``rb_wdata``       in         32               write data
-``rb_ack``         out        1                one-cycle acknowledge
-``rb_rdata``       out        32               read data, valid with ``rb_ack``
-``s_ev_valid``     in         S                event in slot k
-``s_ev_data``      in         S x 480          event of slot k at ``[480k +: 480]``
-``s_wm_valid``     in         1                watermark token, after the cycle's events
-``s_wm_time``      in         80               token time
-``m_ev_valid``     out        S                event in slot k
-``m_ev_data``      out        S x 480          event with ``ISL_EV_FRER`` filled in
-``m_wm_valid``     out        1                watermark token, after the cycle's events
-``m_wm_time``      out        80               token time
+``s_ph_valid``     in         4                parser result of port p, ``ph_valid``
+``s_ph_data``      in         4 x 152          parser result of port p, ``ph_data``
+``s_arr_valid``    in         5                lane accepted an event from source k
+``s_arr_index``    in         5 x 5            queue index of that event
+``s_arr_row``      in         5                the event is an analyzed frame end
+``s_rel_valid``    in         S                lane released an event into slot k
+``s_rel_source``   in         S x 3            source of slot k
+``s_rel_index``    in         S x 5            queue index of slot k
+``m_row_ok``       out        5 x 32           row read issued for the lane entry
+``s_ev_valid``     in         S                lane batch, slot k valid
+``s_ev_data``      in         S x 480          lane batch, event of slot k
+``m_vd_valid``     out        S                verdict of slot k, two cycles after the batch
+``m_vd_kinds``     out        S x 4            verdict bits of slot k
 ``snap_valid``     in         1                snapshot key pulse
 ``snap_key``       in         64               snapshot key, monotonic ns
 =================  =========  ===============  ==================================================
 
-Input slots are filled in (time, port) order, slot 0 earliest, and need not be
-contiguous. Output slots are filled from slot 0 without gaps, in the order in
-which the events entered. The unit never applies backpressure.
+The arrival and release ports come from the lane's registers of cycle ``b``
+and ``d`` and are seen one cycle later. Every output is a flop. The unit never
+applies backpressure and holds no events.
 
 7.10 FRER memories
 ------------------
 
-The following table lists the memories. Both are ``isl_ram_sp`` wrappers over
-``fakeram7_256x256`` macros.
+The following table lists the memories. Each has its own address and enable.
+Both are ``isl_ram_sp`` wrappers over ``fakeram7_256x256`` macros.
 
 ==============  =============  =========  =========  ============  ======================
 Memory          Rows x bits    Bits used  Macros     Macro bits    Row layout
@@ -802,17 +805,18 @@ state           4,096 x 249    1.02 M     16 (1x16)  1.05 M        ``ISL_FRER_ST
 counters        4,096 x 1,088  4.46 M     80 (5x16)  5.24 M        ``ISL_FRER_CT_*``
 ==============  =============  =========  =========  ============  ======================
 
-A counter row is eight live counters (bits [511:0], counter ``k`` at
-``[64k +: 64]``), their snapshot copies (bits [1023:512]) and UPDATED (bits
-[1087:1024]). The wrapper pads the row to the 1,280 bits of five macro
-columns. The memories share address, enable and write enable, so one counted
-frame end reads 1,337 bits and writes 1,337 bits, and each row is written
-whole, as the macros have no write mask.
+A counter row is eight live counters (bits [511:0], counter ``k`` at ``[64k +:
+64]``), their snapshot copies (bits [1023:512]) and UPDATED (bits [1087:1024]).
+The wrapper pads the row to the 1,280 bits of five macro columns. An analyzed
+frame end reads 249 state bits when its row enters the row table, and a changed
+row writes them when it leaves. A counted frame end reads and writes 1,088
+counter bits. Each row is written whole, as the macros have no write mask.
 
-The event queue (32 entries of 480 bits), the request queue (32 entries of 115
-bits) and the write-back buffer (8 rows of 1,337 bits and their handles) are
-flops, because the event queue is written and read five entries at a time and
-every row of the buffer is compared in every cycle.
+The row table (32 rows of 249 bits with handles), the side array (160
+entries of 6 bits), the request queue (32 entries) and the two write-back
+buffers (8 state rows and 8 counter rows with their handles) are flops,
+because every row of the table and the buffers is compared in every cycle and
+the table is read for five slots at once.
 
 After reset the unit writes a cleared row (TAKE_ANY set, everything else zero)
 to every stream, one per cycle, for 4,096 cycles. STATUS.INIT is set meanwhile.
@@ -867,7 +871,7 @@ Port                Direction  Width                  Description
 ``rst_n``           in         1                      synchronous reset, active low
 ``core_time``       in         80                     monotonic time, not used
 ``rb_*``            in, out    see design 4.1         register bus of window 0x09000-0x09FFF
-``s_ev_valid``      in         5                      events after FRER, slot 0 earliest
+``s_ev_valid``      in         5                      events of the lane, slot 0 earliest
 ``s_ev_data``       in         5 x ``ISL_EV_W``       events
 ``s_wm_valid``      in         1                      watermark token
 ``s_wm_time``       in         80                     watermark time
@@ -884,3 +888,264 @@ The register bus acknowledges every access in the window in the cycle after it i
 presented, except a read of HIST_DATA, which is acknowledged when the bin has
 been read. Every offset acknowledges, and an offset without a register reads 0.
 
+
+8 Event Path After the Lane
+===========================
+
+8.1 Design
+----------
+
+The event lane's output register feeds the trigger sequencers, the statistics
+unit and the latency correlator directly. ``isl_frer`` no longer lies in the
+event path and holds no events. It reads the state of every stream that an
+analyzed frame end will need while the frame end still waits in the lane,
+decides the verdicts of a whole lane batch in two cycles after the batch is
+presented, and hands the sequencers a verdict bus one cycle after their own
+input register has taken the batch. Counters are updated later, in lane order,
+by a separate pipeline on a separate memory.
+
+The lane, FRER and the sequencers meet only at flops. The following table
+lists the paths between the units and the flop that drives each one.
+
+======================================  ===================================  ======================
+Path                                    Driven by                            Used in the same cycle
+======================================  ===================================  ======================
+lane batch to sequencers, stats, corr.  lane output register                 input register only
+lane batch to FRER stage V1             lane output register                 verdict logic
+lane arrivals and releases to FRER      lane arrival and release registers   side array, row fetch
+FRER row-ready bits to lane             FRER ``row_ok`` flops                release select
+parser result to FRER hints             parser ``ph`` result register        hint register only
+FRER verdicts to sequencers             FRER verdict register                chain stage select
+======================================  ===================================  ======================
+
+The sequencers' watermark compare (``isl_trg_diff``) reads the sequencers'
+own input register, so the path from the FRER event queue that missed the
+2,560 ps period no longer exists.
+
+8.2 Cycles of one batch
+-----------------------
+
+Cycle ``d`` is the lane's release cycle of a batch and ``p = d + 2`` the cycle
+in which the lane presents it. The following table gives the work of every
+unit per cycle.
+
+=======  ==========================  ==============================  ===========================
+Cycle    Event lane                  FRER                            Trigger sequencers
+=======  ==========================  ==============================  ===========================
+``d``    release select, release     --                              --
+         positions registered
+``d+1``  gather of the batch         G: row index of every released  --
+                                     analyzed frame end from the
+                                     side array, row fetched from
+                                     the row table and registered
+``p``    batch in output register    V1: per-slot and per-pair       input register takes the
+                                     terms (8.5)                     batch and the token
+``p+1``  --                          V2: chain, verdicts, new rows   match stage, watermark
+                                     into the row table, verdict     compare
+                                     register
+``p+2``  --                          C1: lost-count masks            chain stage, joins the
+                                                                     verdict register
+``p+3``  --                          C2: popcounts, count requests   fire time
+``p+4``  --                          --                              decision cycle
+=======  ==========================  ==============================  ===========================
+
+Every event is decided in cycle ``p + 4``, the fourth cycle after the lane
+presents it, and FRER adds no cycle of its own. The verdict register holds, for every slot of the batch, the four bits of
+``ISL_EV_FRER`` and a valid bit. The chain stage uses the verdict bits where
+the event field would have been used, so a stage of CLASS FRER matches when
+``(verdict & MASK[3:0]) != 0`` and its port and class conditions, registered
+in the match stage, hold.
+
+8.3 Prefetch hints and the row table
+------------------------------------
+
+The row table is 32 entries of flops. Each entry holds a stream handle, the
+state row (``ISL_FRER_ST_*``, 249 bits), a dirty bit, a ready bit, a pin count
+and a hint deadline. It is the newest copy of the state of every stream it
+holds. A row is looked for first in the table, then in the state write-back
+buffer, then in the memory.
+
+A hint is taken from each port's parser result at ``ISL_ANL_LAT`` after the END
+entry, when ``ph_valid``, ``ISL_PH_HIT`` and ``ISL_CKEY_RTAG`` are set. The
+frame-end bit and the FCS check are not yet known, so some hints are wasted,
+which costs only a read. Hints are registered, up to four in a cycle, and in
+the next cycle each one finds its handle in the table or allocates a free
+entry. Hints of one handle in one cycle take one entry. A new entry takes its
+row from the state write-back buffer when the buffer holds the handle, which
+removes it from the buffer, and otherwise queues a read of the state memory.
+The read queue issues one read per cycle, hints of lower port first, and read
+data reaches the table two cycles after issue. A row never waits in the buffer
+while its stream is in the table, so no write can overtake a read of it.
+
+An entry is pinned while its hint deadline (eight cycles after the hint) has
+not passed, while any lane queue entry refers to it, and while a request of
+its stream is in stages V1 to C2. An unpinned entry is freed when a new
+handle needs room, least recently used first, and a dirty one is moved to the
+write-back buffer as it is freed. When no entry is free a hint is dropped. The
+frame end then allocates at its arrival in the lane and waits there for its
+read (8.4).
+
+8.4 Lane interface
+------------------
+
+The lane registers, for every source, the queue index of the event it accepts
+(``m_arr_*``) and, for every output slot, the source and queue index of the
+event it releases (``m_rel_*``). FRER keeps a side array of 160 entries (five
+sources of 32) that mirrors the lane queues and holds, for each analyzed frame
+end, the index of its row-table entry.
+
+The lane marks an arriving event ``need_row`` when it is an analyzed frame end
+(section 20.2.1 of the specification). FRER sets ``row_ok`` for a lane entry in
+the cycle after its arrival is registered, once the entry's row is in the table
+or its read has been issued, and clears it when the entry is released. A
+release candidate with ``need_row`` set and ``row_ok`` clear is held, and no
+event with a higher key leaves in that cycle. An analyzed frame end can
+therefore leave no earlier than two cycles after its arrival, and its row is in
+the table no later than cycle ``d + 1``.
+
+The hint precedes the frame end's arrival. At LATCOMP 0 the parser result of a
+frame end lies at most 59.38 ns after its deciding octet (the budget of the
+specification without the two cycles of backlog), and the frame end is first
+due in the cycle ``c`` whose ``core_time`` is 68 ns after it, so ``c`` is at
+least four cycles after the hint. Four hints of one cycle issue their reads in
+cycles ``h + 1`` to ``h + 4``, at most ``c``, so no frame end of the budget is
+held.
+
+8.5 Verdict stages
+------------------
+
+Slot ``j`` of a batch is decided as though the frame ends before it in lane
+order were applied one by one to the row taken in stage G. The predecessors
+that G's row does not yet hold are the earlier slots of the same batch and
+the slots of the batch one cycle ahead, which is in V2 while this batch is in
+V1. Every older batch has written its rows into the table at the end of its V2
+cycle, and G takes a row that V2 writes in the same cycle from V2's output.
+
+Stage V1 computes, from the row ``(R, HISTORY, FILL, TAKE_ANY, LAST,
+TIMEOUT)`` and the slot's sequence number ``s`` and time ``t``, the following
+terms for every slot and for every base ``b`` among ``R`` and the sequence
+numbers of the slot's predecessors of the same handle.
+
+* ``s - b`` modulo 2^16, as a signed number, and ``s = s_i`` for each
+  predecessor ``i``.
+* The HISTORY bit of ``s`` within the window of ``R``.
+* The lost-any term, the OR over sequence numbers ``q`` from ``b - 127`` to
+  ``s - 128`` of a clear HISTORY bit at ``q`` at or after the window's
+  take-any start, for ``q`` within the window of ``R``.
+* The length of the range from ``R + 1`` to ``s - 128``, beyond the row's
+  window, and for each predecessor whether its sequence number lies in it. A
+  sequence number in that range is never received unless a passed
+  predecessor carries it, so V2 finds a lost one when the range is longer than
+  the number of passed predecessors in it.
+* The timeout compare of ``t`` against LAST and against each predecessor's
+  time.
+
+Stage V2 runs the narrow chain in slot order over the batch ahead and then the
+batch: the base ``R'``, FILL, TAKE_ANY, the last passed time and TIMEOUT after
+each predecessor, and whether each predecessor passed. It selects for each slot
+the terms of its base and gives the case of section 20.3.3. A sequence number
+received by a passed predecessor counts as received, and a take-any or CLEAR
+in the chain discards the row's HISTORY for every later slot. V2 then builds
+the row after the batch for every handle it touched, shifting HISTORY once by
+the total advance and setting the bits of the passed frames, and writes it
+into the table at the end of the cycle. The chain carries sequence numbers,
+FILL and select bits, and selects times without arithmetic, so its serial part
+is narrow. The row build after it is one 128-bit shift. V2 is the longest path
+of the unit and is the first to be checked in synthesis.
+
+A batch holds at most five slots and the batch ahead five more, so V1 forms 35
+pair terms (10 within the batch and 25 against the batch ahead), which are
+built for every pair whatever the handles and used only where the handles
+match. A command slot has no sequence number and forms no pair term. Every modular compare of the chain is done on
+the 16-bit difference, so a window that straddles the wrap of the sequence
+number needs no special case.
+
+8.6 Counter pipeline
+--------------------
+
+Stage C1 builds, for every analyzed slot, the mask of the sequence numbers
+that leave the window at that slot and were never received, from G's row, the
+base that V2 chose and the sequence numbers of the passed predecessors. C2
+counts them, giving LOST for that slot. C2 places one count request per counted
+frame end, in slot order, into the 32-entry request queue together with the
+commands of section 8.7. Requests are issued one per cycle into the counter
+memory's pipeline, which reads the counter row, adds the counts, takes the
+snapshot copy when the key requires it, and writes the row back through an
+eight-row buffer. Its forwarding is given in section 20.4.4 of the
+specification. The counter memory is single-port and has its own
+address and enable.
+
+8.7 Commands
+------------
+
+A command that software writes into CMD is accepted into a command register
+and first fetches its row like a hint. It enters V1 as a sixth slot behind the
+batch of the first cycle after its row is ready, with no lane batch when the
+lane presents none, and is a predecessor of the next batch like any slot. CLEAR acts in the chain as a reset of the row, and
+SET_TIMEOUT as a change of TIMEOUT, for every later slot. READ takes the state
+from V2's row after the batch. Every command then passes C1 and C2 as a count
+request behind the batch's frame ends, where CLEAR clears the counters and
+READ takes them. STATUS.DONE is set when the counter part is final.
+
+8.8 What is in flight
+---------------------
+
+The following table lists where the state of one stream can be at the start
+of a cycle, newest first, and which reader takes it from there.
+
+========================  =========================================  ===================
+Place                     Written                                    Taken by
+========================  =========================================  ===================
+V2 output                 end of the batch's V2 cycle                G (forwarded),
+                                                                     V1 pair terms
+row table                 V2, read data, hint allocation             G, V1
+state write-back buffer   freed dirty rows                           read data merge
+state memory              buffer drain in cycles with no read        read data
+========================  =========================================  ===================
+
+The state memory is single-port. A read is issued in every cycle in which one
+is queued, and the buffer drains in the other cycles. When the buffer is full,
+its oldest row is written first and the read waits a cycle.
+
+8.9 Reset
+---------
+
+A core reset empties the row table, the side array, the read queue, stages G to
+C2, the request queue, both write-back buffers and the command register, and
+clears ``row_ok``. Updates in flight are lost, and the walk writes a cleared
+row to every stream of both memories. While the walk runs, hints are ignored,
+the lane treats no event as ``need_row``, and frame ends are given a zero
+verdict and counted in SKIPPED.
+
+8.10 Cases
+----------
+
+The following table works cases through the stages. Cycles are numbered from
+the release ``d`` of the first batch involved.
+
+=========================================  ========================================================
+Case                                       Outcome
+=========================================  ========================================================
+replicas A (port 0) and A' (port 1) of     both in one batch, slots 0 and 1. One hint entry
+one stream, ``s`` = 9, ``R`` = 8, in one   serves both. V1 of A': ``s - s_A = 0``. V2: A
+cycle                                      advances by 1 and passes, A' is a duplicate. Both
+                                           verdicts in ``d + 4``, row with ``R`` = 9 in the
+                                           table at the end of ``d + 3``
+A released in ``d``, A' in ``d + 1``       A' is in V1 while A is in V2. A is a predecessor of
+                                           A' through the batch ahead, so A' is a duplicate
+                                           with no wait
+CLEAR accepted while A is in V2            CLEAR enters V1 behind the next batch. A's row
+                                           reaches the table first, CLEAR resets it, a later
+                                           frame end is taken by take-any
+``R`` = 0xFFFE, HISTORY bits 0 to 3,       ``s - R`` = 5. Positions 123 to 127 (0xFF7B to
+``s`` = 0x0003                             0xFF7F) leave, LOST counts those below FILL, the
+                                           new row has ``R`` = 3 and bit 5 set for 0xFFFE
+core reset with rows in V2 and the         stages, table, queues and buffers emptied. The walk
+buffer                                     clears both memories. No row is written late
+token with a batch holding an analyzed     token and batch are taken by the sequencers' input
+frame end                                  register together, and the verdict joins them in the
+                                           chain stage, so a window is judged as without FRER
+window of ``r + T`` ending 2 ns after an   the event, the token and the verdict are judged in
+event whose FRER verdict completes the     one chain cycle in slot order, so the event is seen
+stage                                      inside the window and the token after it
+=========================================  ========================================================
