@@ -771,11 +771,15 @@ and ``ISL_EV_W`` is 480. The register bus, ``clk``, ``rst_n`` and
 =================  =========  ===============  ==================================================
 Port               Direction  Width            Description
 =================  =========  ===============  ==================================================
+``s_sid_valid``    in         4                stream table response of port p
+``s_sid_hit``      in         4                the response found a key
+``s_sid_handle``   in         4 x 12           handle of the response
 ``s_ph_valid``     in         4                parser result of port p, ``ph_valid``
 ``s_ph_data``      in         4 x 152          parser result of port p, ``ph_data``
 ``s_arr_valid``    in         5                lane accepted an event from source k
 ``s_arr_index``    in         5 x 5            queue index of that event
 ``s_arr_row``      in         5                the event is an analyzed frame end
+``s_arr_handle``   in         5 x 12           ``ISL_PH_HANDLE`` of that event
 ``s_rel_valid``    in         S                lane released an event into slot k
 ``s_rel_source``   in         S x 3            source of slot k
 ``s_rel_index``    in         S x 5            queue index of slot k
@@ -789,7 +793,8 @@ Port               Direction  Width            Description
 =================  =========  ===============  ==================================================
 
 The arrival and release ports come from the lane's registers of cycle ``b``
-and ``d`` and are seen one cycle later. Every output is a flop. The unit never
+and ``d`` and are seen one cycle later. The stream table responses are those
+that the ports' parsers receive, taken in the same cycle. Every output is a flop. The unit never
 applies backpressure and holds no events.
 
 7.10 FRER memories
@@ -813,15 +818,16 @@ row writes them when it leaves. A counted frame end reads and writes 1,088
 counter bits. Each row is written whole, as the macros have no write mask.
 
 The row table (32 rows of 249 bits with handles), the side array (160
-entries of 6 bits), the request queue (32 entries) and the two write-back
-buffers (8 state rows and 8 counter rows with their handles) are flops,
+entries of 7 bits), the read queue (32 entries of an entry index and a
+handle), the request queue (32 entries) and the two write-back buffers (8
+state rows and 8 counter rows with their handles) are flops,
 because every row of the table and the buffers is compared in every cycle and
 the table is read for five slots at once.
 
 After reset the unit writes a cleared row (TAKE_ANY set, everything else zero)
 to every stream, one per cycle, for 4,096 cycles. STATUS.INIT is set meanwhile.
-Frame ends with a handle that enter during the walk are neither counted nor
-analyzed and are counted in SKIPPED, and CMD writes are refused.
+Frame ends with a handle that arrive in the lane during the walk are neither
+counted nor analyzed and are counted in SKIPPED, and CMD writes are refused.
 
 7.11 Statistics ports
 ---------------------
@@ -915,6 +921,7 @@ lane batch to FRER stage V1             lane output register                 ver
 lane arrivals and releases to FRER      lane arrival and release registers   side array, row fetch
 FRER row-ready bits to lane             FRER ``row_ok`` flops                release select
 parser result to FRER hints             parser ``ph`` result register        hint register only
+stream table responses to FRER hints    stream table response register       hint register only
 FRER verdicts to sequencers             FRER verdict register                chain stage select
 ======================================  ===================================  ======================
 
@@ -960,103 +967,162 @@ in the match stage, hold.
 ------------------------------------
 
 The row table is 32 entries of flops. Each entry holds a stream handle, the
-state row (``ISL_FRER_ST_*``, 249 bits), a dirty bit, a ready bit, a pin count
-and a hint deadline. It is the newest copy of the state of every stream it
-holds. A row is looked for first in the table, then in the state write-back
-buffer, then in the memory.
+state row (``ISL_FRER_ST_*``, 249 bits), a dirty bit, a ready bit and a hint
+deadline. It is the newest copy of the state of every stream it holds. A row is
+looked for first in the table, then in the state write-back buffer, then in the
+memory.
 
-A hint is taken from each port's parser result at ``ISL_ANL_LAT`` after the END
-entry, when ``ph_valid``, ``ISL_PH_HIT`` and ``ISL_CKEY_RTAG`` are set. The
-frame-end bit and the FCS check are not yet known, so some hints are wasted,
-which costs only a read. Hints are registered, up to four in a cycle, and in
-the next cycle each one finds its handle in the table or allocates a free
-entry. Hints of one handle in one cycle take one entry. A new entry takes its
-row from the state write-back buffer when the buffer holds the handle, which
-removes it from the buffer, and otherwise queues a read of the state memory.
-The read queue issues one read per cycle, hints of lower port first, and read
-data reaches the table two cycles after issue. A row never waits in the buffer
-while its stream is in the table, so no write can overtake a read of it.
+Every port gives two hints per frame. The first is the stream table's response
+with a hit (``s_sid_*``), which comes no later than cycle 12 after the END
+entry. The second is the parser result at ``ISL_ANL_LAT`` after the END entry
+when ``ph_valid``, ``ISL_PH_HIT`` and ``ISL_CKEY_RTAG`` are set. It renews the
+entry, or fetches the row again when the entry was given up, which happens
+after a long frame whose key completed early. Neither hint knows the frame-end
+bit or the FCS check, so some hints are wasted, which costs only a read.
 
-An entry is pinned while its hint deadline (eight cycles after the hint) has
-not passed, while any lane queue entry refers to it, and while a request of
-its stream is in stages V1 to C2. An unpinned entry is freed when a new
-handle needs room, least recently used first, and a dirty one is moved to the
-write-back buffer as it is freed. When no entry is free a hint is dropped. The
-frame end then allocates at its arrival in the lane and waits there for its
-read (8.4).
+The hints (up to eight) and the lane arrivals of analyzed frame ends (up to
+four, each with its handle) are registered, and in the next cycle all of them
+are looked up in one step, against the table and against each other. One
+handle gets one entry, however many hints and arrivals of that cycle carry it.
+A handle that misses takes a free entry if there is one, else the least
+recently used unpinned entry, clean entries first. Every entry that a hint, an
+arrival, stage G or the command hits in that cycle counts as pinned before the
+victims are chosen. A dirty victim is taken only while the state write-back
+buffer has a free place for it after the evictions of higher priority in the
+same cycle. A hint that finds no entry it may take is dropped, and an arrival
+that finds none is handled as 8.4 gives.
+
+A new entry takes its row from the state write-back buffer when the buffer
+holds the handle, which removes it from the buffer, and otherwise queues a
+read. The read queue holds the entry index and the handle of every read.
+Arrival reads go first, then hint reads in port order, then the command's
+fetch. A read whose queue is empty is issued in its lookup cycle, and a read
+always goes ahead of a buffer drain. Read data reach the table two cycles
+after issue and are written only into an entry that still holds that handle
+and waits for the read. Any other read data are discarded. A row never waits
+in the buffer while its stream is in the table, so no write can overtake a
+read of it.
+
+An entry is pinned while its ready bit is clear (its read is queued or in
+flight), until eight cycles after its last hint, while a lane queue entry
+refers to it, and while a frame end or command of its stream is in stages G
+to C2. Pinned entries are never victims, so read data always find the entry
+that asked for them.
 
 8.4 Lane interface
 ------------------
 
-The lane registers, for every source, the queue index of the event it accepts
-(``m_arr_*``) and, for every output slot, the source and queue index of the
+The lane registers, for every source, the queue index, the handle
+(``ISL_PH_HANDLE``) and the ``need_row`` bit of the event it accepts
+(``m_arr_*``), and for every output slot the source and queue index of the
 event it releases (``m_rel_*``). FRER keeps a side array of 160 entries (five
-sources of 32) that mirrors the lane queues and holds, for each analyzed frame
-end, the index of its row-table entry.
+sources of 32) that mirrors the lane queues. For every event it holds the
+index of the row-table entry and a code: analyzed with a row, not analyzed,
+skipped (arrived during the walk) or overflow (no entry). Stage G decides from
+the code, not from the event fields, whether a slot is analyzed or counted in
+SKIPPED or OVERFLOW.
 
 The lane marks an arriving event ``need_row`` when it is an analyzed frame end
-(section 20.2.1 of the specification). FRER sets ``row_ok`` for a lane entry in
-the cycle after its arrival is registered, once the entry's row is in the table
-or its read has been issued, and clears it when the entry is released. A
-release candidate with ``need_row`` set and ``row_ok`` clear is held, and no
-event with a higher key leaves in that cycle. An analyzed frame end can
-therefore leave no earlier than two cycles after its arrival, and its row is in
-the table no later than cycle ``d + 1``.
+(section 20.2.1 of the specification). In the cycle after it sees the arrival,
+FRER looks the handle up (8.3) and sets the ``row_ok`` flop of that lane entry
+when the row is in the table or its read issues in that cycle, and otherwise
+in the cycle in which the read issues. It also sets ``row_ok`` at once when the
+lookup gives the code overflow, and for every arrival while the walk runs, so
+that no frame end waits for a row that will not come. When one lane queue
+entry is released and refilled in the same cycle, FRER sees the release and
+the arrival together, and the set for the arrival wins over the clear for the
+release.
 
-The hint precedes the frame end's arrival. At LATCOMP 0 the parser result of a
-frame end lies at most 59.38 ns after its deciding octet (the budget of the
-specification without the two cycles of backlog), and the frame end is first
-due in the cycle ``c`` whose ``core_time`` is 68 ns after it, so ``c`` is at
-least four cycles after the hint. Four hints of one cycle issue their reads in
-cycles ``h + 1`` to ``h + 4``, at most ``c``, so no frame end of the budget is
-held.
+A release candidate with ``need_row`` set is held while its ``row_ok`` is clear
+or while it arrived less than two cycles before, and no event with a higher key
+leaves in that cycle. The lane keeps an age bit per queue entry for the second
+condition, so the ``row_ok`` that a refilled entry's previous event left is
+never taken for the new one. An analyzed frame end therefore leaves no earlier
+than two cycles after its arrival, and its row is in the table no later than
+cycle ``d + 1``.
+
+The hint precedes the frame end's arrival. At LATCOMP 0 the stream table's
+response to a 64-octet frame's lookup comes in a cycle ``r`` at most 56.82 ns
+after its deciding octet, one cycle ahead of the parser result (59.38 ns, the
+budget of the specification without the two cycles of backlog). The frame end
+is first due in the cycle ``c`` whose ``core_time`` is 68 ns after the octet,
+so ``c`` is at least ``r + 5``. Four hints of cycle ``r`` are looked up in
+``r + 1`` and issue their reads in ``r + 1`` to ``r + 4``. The fourth
+``row_ok`` is seen in ``r + 5``, and the frame end can first leave in
+``c + 1``, at least ``r + 6``. The one cycle of slack takes one arrival read
+ahead of the hints. A command fetch never takes it, because it comes last.
 
 8.5 Verdict stages
 ------------------
 
-Slot ``j`` of a batch is decided as though the frame ends before it in lane
-order were applied one by one to the row taken in stage G. The predecessors
-that G's row does not yet hold are the earlier slots of the same batch and
-the slots of the batch one cycle ahead, which is in V2 while this batch is in
-V1. Every older batch has written its rows into the table at the end of its V2
-cycle, and G takes a row that V2 writes in the same cycle from V2's output.
+Slot ``j`` of a batch is decided as though the frame ends and commands before
+it in lane order were applied one by one to the row taken in stage G. The
+predecessors that G's row does not yet hold are the earlier slots of the same
+batch and the slots of the batch one cycle ahead, which is in V2 while this
+batch is in V1. With the command slot that makes up to ten predecessors. Every
+older batch has written its rows into the table at the end of its V2 cycle,
+and G takes a row that V2 writes in the same cycle from V2's output.
 
-Stage V1 computes, from the row ``(R, HISTORY, FILL, TAKE_ANY, LAST,
-TIMEOUT)`` and the slot's sequence number ``s`` and time ``t``, the following
-terms for every slot and for every base ``b`` among ``R`` and the sequence
-numbers of the slot's predecessors of the same handle.
+A base ``b`` is ``R`` or the sequence number of a predecessor of the same
+handle, the value that ``R`` can hold when the slot is reached. An origin
+``o`` is ``R``, or the sequence number of a predecessor that the chain may
+take by take-any. Stage V1 computes, from the row ``(R, HISTORY, FILL,
+TAKE_ANY, LAST, TIMEOUT)``, the slot's sequence number ``s`` and time ``t``
+and its predecessors, the following terms.
 
-* ``s - b`` modulo 2^16, as a signed number, and ``s = s_i`` for each
-  predecessor ``i``.
+* ``s - b`` modulo 2^16, as a signed number, for every base, and ``s = s_i``
+  for every predecessor ``i``.
 * The HISTORY bit of ``s`` within the window of ``R``.
-* The lost-any term, the OR over sequence numbers ``q`` from ``b - 127`` to
-  ``s - 128`` of a clear HISTORY bit at ``q`` at or after the window's
-  take-any start, for ``q`` within the window of ``R``.
-* The length of the range from ``R + 1`` to ``s - 128``, beyond the row's
-  window, and for each predecessor whether its sequence number lies in it. A
-  sequence number in that range is never received unless a passed
-  predecessor carries it, so V2 finds a lost one when the range is longer than
-  the number of passed predecessors in it.
-* The timeout compare of ``t`` against LAST and against each predecessor's
-  time.
+* For every base, the lost-any term. It is the OR of the clear HISTORY bits
+  at the sequence numbers ``q`` from ``b - 127`` to ``s - 128`` that lie in
+  the window of ``R`` below FILL, with the positions of every predecessor
+  masked.
+* For every base and predecessor ``i``, a bit that is set when ``s_i`` lies in
+  that range with its HISTORY bit clear.
+* For every base and origin, the length of the range from
+  ``max(o + 1, b - 127)`` to ``s - 128``, which is
+  ``min(s - o - 128, s - b)`` when positive, and for every predecessor whether
+  its sequence number lies in the range. A number in this range lies beyond
+  the window of ``o`` and counts as received only when a passed predecessor
+  carries it.
+* The timeout compares ``t >= LAST + T x 1,024`` and ``t >= t_i + T x 1,024``
+  for every predecessor, where ``T`` is the row's effective timeout. When the
+  batch ahead holds a SET_TIMEOUT of the handle, the same compares are also
+  formed with its argument (or GLOBAL_TMO for 0). Each compare sums three
+  operands and forms only the carry out, so no 64-bit difference is built.
 
 Stage V2 runs the narrow chain in slot order over the batch ahead and then the
-batch: the base ``R'``, FILL, TAKE_ANY, the last passed time and TIMEOUT after
-each predecessor, and whether each predecessor passed. It selects for each slot
-the terms of its base and gives the case of section 20.3.3. A sequence number
-received by a passed predecessor counts as received, and a take-any or CLEAR
-in the chain discards the row's HISTORY for every later slot. V2 then builds
-the row after the batch for every handle it touched, shifting HISTORY once by
-the total advance and setting the bits of the passed frames, and writes it
-into the table at the end of the cycle. The chain carries sequence numbers,
-FILL and select bits, and selects times without arithmetic, so its serial part
-is narrow. The row build after it is one 128-bit shift. V2 is the longest path
-of the unit and is the first to be checked in synthesis.
+batch. After each predecessor it carries the base, the origin, FILL, TAKE_ANY,
+the last passed time, TIMEOUT and whether the predecessor passed. A frame
+taken by take-any, after a reset by the timeout or after a CLEAR, becomes the
+origin. For each slot V2 selects the terms of its base and origin and gives
+the case of section 20.3.3. A frame that advances the window counts a loss
+when one of the following holds.
 
-A batch holds at most five slots and the batch ahead five more, so V1 forms 35
-pair terms (10 within the batch and 25 against the batch ahead), which are
-built for every pair whatever the handles and used only where the handles
-match. A command slot has no sequence number and forms no pair term. Every modular compare of the chain is done on
+* The origin is ``R`` and the lost-any term of its base is set.
+* The origin is ``R``, and the bit of a predecessor that did not pass is set
+  while no passed predecessor carries the same number.
+* The range beyond the origin is longer than the number of passed
+  predecessors since the origin that lie in it.
+
+Once the origin has moved to a predecessor, G's HISTORY is not used, because
+the numbers behind the origin lie at or above FILL and are never lost. A
+SET_TIMEOUT in the chain switches the later slots to the compares with its
+argument. V2 then builds the row after the batch for every handle it touched,
+shifting HISTORY once by the total advance, or starting it empty at a take-any
+frame, and setting the bits of the passed frames. It writes the rows into the
+table at the end of the cycle. The chain carries sequence numbers, FILL and
+select bits, and selects times without arithmetic, so its serial part is
+narrow. The row build after it is one 128-bit shift. V2, together with G's
+forward mux that takes V2's rows in the same cycle, is the longest path of
+the unit and is the first to be checked in synthesis. The timeout compares of
+V1 are checked with it.
+
+V1 forms its pair terms for every pair whatever the handles and uses them only
+where the handles match. A batch holds at most five slots and the batch ahead
+five frame ends and a command, so V1 forms 10 pair terms within the batch and
+25 against the frame ends of the batch ahead. A command slot has no sequence
+number and forms no pair term. Every modular compare of the chain is done on
 the 16-bit difference, so a window that straddles the wrap of the sequence
 number needs no special case.
 
@@ -1065,10 +1131,13 @@ number needs no special case.
 
 Stage C1 builds, for every analyzed slot, the mask of the sequence numbers
 that leave the window at that slot and were never received, from G's row, the
-base that V2 chose and the sequence numbers of the passed predecessors. C2
-counts them, giving LOST for that slot. C2 places one count request per counted
-frame end, in slot order, into the 32-entry request queue together with the
-commands of section 8.7. Requests are issued one per cycle into the counter
+base and origin that V2 chose and the sequence numbers of the passed
+predecessors. It uses the same three conditions as the verdict, so the count is
+not 0 exactly when LOST is set. C2 counts the mask, giving LOST for that slot.
+C2 places one count request per counted frame end, in slot order, into the
+32-entry request queue together with the commands of section 8.7. The room
+that V2 checks for a batch is the free space of the queue less the requests
+still in C1 and C2 (up to twelve), because those land first. Requests are issued one per cycle into the counter
 memory's pipeline, which reads the counter row, adds the counts, takes the
 snapshot copy when the key requires it, and writes the row back through an
 eight-row buffer. Its forwarding is given in section 20.4.4 of the
@@ -1104,8 +1173,9 @@ state memory              buffer drain in cycles with no read        read data
 ========================  =========================================  ===================
 
 The state memory is single-port. A read is issued in every cycle in which one
-is queued, and the buffer drains in the other cycles. When the buffer is full,
-its oldest row is written first and the read waits a cycle.
+is queued, and the buffer drains its oldest row in the other cycles. A victim
+enters the buffer only when it has a free place (8.3), so the buffer never
+overflows and a read never waits for it.
 
 8.9 Reset
 ---------
@@ -1114,8 +1184,11 @@ A core reset empties the row table, the side array, the read queue, stages G to
 C2, the request queue, both write-back buffers and the command register, and
 clears ``row_ok``. Updates in flight are lost, and the walk writes a cleared
 row to every stream of both memories. While the walk runs, hints are ignored,
-the lane treats no event as ``need_row``, and frame ends are given a zero
-verdict and counted in SKIPPED.
+and every arrival gets the code skipped with its ``row_ok`` set at once, so the
+lane holds nothing. A frame end that arrived during the walk is given a zero
+verdict and counted in SKIPPED however late it is released, and one that
+arrives after the walk is handled normally. No signal other than ``row_ok``
+passes from FRER to the lane.
 
 8.10 Cases
 ----------
@@ -1137,9 +1210,18 @@ A released in ``d``, A' in ``d + 1``       A' is in V1 while A is in V2. A is a 
 CLEAR accepted while A is in V2            CLEAR enters V1 behind the next batch. A's row
                                            reaches the table first, CLEAR resets it, a later
                                            frame end is taken by take-any
-``R`` = 0xFFFE, HISTORY bits 0 to 3,       ``s - R`` = 5. Positions 123 to 127 (0xFF7B to
-``s`` = 0x0003                             0xFF7F) leave, LOST counts those below FILL, the
+``R`` = 0xFFFE, HISTORY bits 0 to 3,       ``s - R`` = 5. Positions 123 to 127 (0xFF83 down
+``s`` = 0x0003                             to 0xFF7F) leave, LOST counts those below FILL, the
                                            new row has ``R`` = 3 and bit 5 set for 0xFFFE
+``R`` = 100, FILL 128, HISTORY full but    90 is out of order and passes. 218 advances by 118,
+bit 10 (90). Batch N holds 90 (port 0),    and 0xFFE5 to 90 leave. 90 is masked in the
+batch N+1 holds 218 (port 1)               lost-any term and carried by a passed predecessor,
+                                           so 218 has a zero verdict and LOST + 0
+``R`` = 100, FILL 128, HISTORY full.       200 advances with nothing lost, 173 and 174 are out
+Batch N holds 200, 173, 174 (ports 0,      of order. 300 leaves 101 to 172 unreceived: LOST,
+0, 1), batch N+1 holds 300 and 302         LOST + 72. For 302 the base is 300 and the range is
+(ports 0, 1)                               173 to 174, both carried by passed predecessors, so
+                                           its verdict is zero
 core reset with rows in V2 and the         stages, table, queues and buffers emptied. The walk
 buffer                                     clears both memories. No row is written late
 token with a batch holding an analyzed     token and batch are taken by the sequencers' input
@@ -1149,3 +1231,30 @@ window of ``r + T`` ending 2 ns after an   the event, the token and the verdict 
 event whose FRER verdict completes the     one chain cycle in slot order, so the event is seen
 stage                                      inside the window and the token after it
 =========================================  ========================================================
+
+8.11 Latency budget
+-------------------
+
+The following table compares the decision latency of this design, hop by hop,
+with the 34 cycles (87.04 ns) allocated to the block, at LATCOMP 0 and with no
+lane wait. The design's cycles are those of sections 18.5.1 and 18.5.2 of the
+specification.
+
+=============================================  ==========  ====================
+Hop                                            Allocated   This design
+=============================================  ==========  ====================
+receiver, pins to FIFO write                   6 receive   6 receive
+receive FIFO                                   4           3
+entry to event (parser to event builder)       8           13, and 2 of backlog
+event lane, quantization and output            8           4
+FRER                                           5           0
+trigger sequencer                              3           4
+octet to end of entry, port time, lag margin   --          6.56 ns
+total                                          87.04 ns    88.48 ns
+=============================================  ==========  ====================
+
+The design exceeds the allocation by 1.44 ns, because the path from the entry
+to its event takes 13 cycles and not 8. The 100 ns default delay is still met
+with 11.52 ns to spare without a lane wait and 8.96 ns with a wait of one
+cycle. Recovering the allocation needs a shorter path from the entry to the
+event, which this design does not change.

@@ -8,7 +8,9 @@ Islander-TSN Design Review Findings
 The architecture was reviewed before design work, and a second review of the
 plan followed. A third review took the per-port analysis contract and the
 specifications of the analysis units, before their results were joined at the
-top level. Each finding below is a case that failed on the plan, with its
+top level. The changed FRER and event-lane plan, which moves the FRER verdicts
+beside the event lane, was reviewed before it was built. Each finding below is
+a case that failed on the plan, with its
 severity, the fix or the reason for none, and the test or run that covers it.
 A test named ``unit/X`` is ``make test-unit-X``, ``integ/X`` is
 ``make test-integ-X``, ``top/X`` is ``make test-top-X`` and ``trig/X`` is
@@ -253,3 +255,92 @@ closed in the specification and the RTL.
      - serious
      - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number
      - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data), ``top/clockloss``
+
+The following table lists the findings of the review of the changed FRER and
+event-lane plan. A test marked as not written is planned with the RTL of that
+plan, which is not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 10 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR-01
+     - A frame of the batch ahead fills a hole in the row, or the base lies more than 128 beyond ``R``, and the next frame of the stream is given a LOST verdict that its counter does not count
+     - serious
+     - V1 masks the positions of every predecessor in the lost terms, forms a bit per predecessor for the holes it leaves open, and counts the range beyond the window from ``max(o + 1, b - 127)`` for the origin ``o`` and base ``b``. C1 counts with the same conditions
+     - Not written. Planned: the batch-level check of ``unit/frer`` against the model, with both cases of the microarchitecture's worked cases
+   * - FR-02
+     - A hint takes over an entry whose read is still outstanding, and the late read data overwrite another stream's row, which is later written to that stream's address
+     - serious
+     - An entry is pinned while its read is queued or in flight. The read queue and the read data carry the entry and the handle, and data for an entry that holds another stream are discarded
+     - Not written. Planned: ``unit/frer`` with runts on new handles at four ports and a full write-back buffer
+   * - FR-03
+     - Four changed rows are evicted into a write-back buffer with room for two, and a changed row is lost
+     - moderate
+     - A changed row is evicted only while the buffer has a place for it after the other evictions of the cycle, and unchanged rows are evicted first. Otherwise the hint is dropped, and the frame end is looked up at its arrival or counted in OVERFLOW
+     - Not written. Planned: ``unit/frer`` with the buffer held full
+   * - FR-04
+     - A hint and a lane arrival of one stream in one cycle take two entries, and a frame end whose hint was dropped has no handle to look up
+     - moderate
+     - The lane's arrival register carries the handle, and the hints and arrivals of a cycle are looked up in one step in which one handle gets one entry
+     - Not written. Planned: ``unit/frer`` with a frame end arriving in the cycle of its own hint and a runt between frames
+   * - FR-05
+     - A hint chooses as its victim the entry that another hint of the same cycle hits
+     - moderate
+     - Every entry that a hint, an arrival, stage G or the command hits in a cycle counts as pinned before victims are chosen
+     - Not written. Planned: ``unit/frer`` with a full table of unpinned rows
+   * - FR-06
+     - A frame end that arrives during the clearing walk and leaves after it is decided on a side-array entry without a row
+     - moderate
+     - The side array holds a code per event (analyzed, not analyzed, skipped, overflow), and G decides from it. FRER sets ``row_ok`` for every arrival during the walk, so the lane needs no other signal
+     - Not written. Planned: ``unit/frer`` with frame ends arriving in the last cycles of the walk
+   * - FR-07
+     - A frame end that gets no row-table entry is never released, and the lane stops
+     - moderate
+     - FRER sets ``row_ok`` with the code overflow, and the frame end is counted in OVERFLOW. The microarchitecture and the specification now agree
+     - Not written. Planned: ``unit/frer`` and ``unit/event_lane`` with a table full of pinned entries
+   * - FR-08
+     - A SET_TIMEOUT in the batch ahead is not seen by the timeout compare of the next frame of its stream
+     - moderate
+     - V1 also forms the compares with the command's argument, and V2 selects them by the command's place in the chain
+     - Not written. Planned: the batch-level check of ``unit/frer`` with commands between batches
+   * - FR-09
+     - The fourth port's read has no cycle to spare, so one arrival read or command read holds a frame end, and five due events then give a wait of two cycles (93.6 ns)
+     - moderate
+     - Hints are also taken from the stream table's response, a cycle ahead of the parser result. A read issues in its lookup cycle, arrival reads go first and the command's read last, and a read never waits for the write-back buffer. One cycle is to spare
+     - Not measured. The lane wait must be measured again with the hold, in ``trig/latency`` and ``make test-anl-frer-trig``
+   * - FR-10
+     - The marker-order limit of 111 ns does not follow from the cycles counted, so a record at a LATCOMP of 104 to 111 ns can pass its TRIGGER marker
+     - moderate
+     - The count is 12 cycles plus the wait, and the limit is 103.5 ns for a wait of up to one cycle
+     - ``trig/latcomp-marker`` runs at 89 ns, below the limit. A run at 103.5 ns is not written
+   * - FR-11
+     - A lane queue entry released and refilled in one cycle lets the new frame end leave on its predecessor's ``row_ok``
+     - moderate
+     - The lane keeps an age bit per queue entry and holds an analyzed frame end in the cycle after its arrival. FRER's set for the arrival wins over the clear for the release
+     - Not written. Planned: ``unit/event_lane`` with a full queue refilled in its release cycle
+   * - FR-12
+     - The request-queue room check at V2 ignores the requests in C1 and C2, so 38 requests can land in 32 places
+     - minor
+     - The room counts the requests still in C1 and C2
+     - Not written. Planned: ``unit/frer`` at overload with three full batches in a row
+   * - FR-13
+     - The worked wrap case gives wrong sequence numbers for the positions that leave
+     - minor
+     - Corrected
+     - Document review
+   * - FR-14
+     - V1's 64-bit timeout compares and V2's forward into stage G are long paths that the risk list does not name
+     - minor
+     - Each timeout compare sums three operands and forms only the carry out. The V2 chain with G's forward mux and the V1 compares are the first paths checked in synthesis
+     - Not run. Planned: a synthesis run of the verdict stages alone
+   * - FR-15
+     - The documents disagree on when a late analyzed frame end is presented, and on the latency budget
+     - minor
+     - The late-event rule gives the exception, and the microarchitecture compares the design's 88.48 ns with the 87.04 ns allocated, hop by hop
+     - Document review

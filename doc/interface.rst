@@ -3765,10 +3765,12 @@ source presents it, is checked in that cycle (18.4.3) and can be released from
 the next cycle on. Each cycle the lane releases up to two events from each
 source and up to five in all, and the released events are exactly the lowest
 keys at or below the bound among all queued events, so the output never
-decreases in key. An analyzed frame end (section 20.2.1) whose stream state
-FRER has not yet begun to read is held, and no event of a higher key is
-released while it is held. An analyzed frame end is therefore released no
-earlier than two cycles after its arrival. An event released in cycle ``d`` is
+decreases in key. An analyzed frame end (section 20.2.1) is held while FRER
+has not yet begun to read its stream state, and in the cycle after its
+arrival whatever its queue entry held before, so it is released no earlier
+than two cycles after its arrival. No event of a higher key is
+released while it is held. A frame end for which FRER has no row-table entry,
+or which arrives while FRER clears its memories, is not held (section 20.6). An event released in cycle ``d`` is
 presented in cycle ``d + 2``. An event of time ``t`` is therefore presented in
 cycle ``c + 3`` when it arrived no later than cycle ``c``. It waits longer only
 while more than five events of lower or equal key are due, while two events of
@@ -3792,7 +3794,9 @@ A late event has its time raised to ``B``. An event whose time, after that
 step, lies below the newest event still queued from its own source is raised
 to that event's time. A port gives such an event when a raised LATCOMP takes
 effect. Both kinds carry ``ISL_EV_LATE`` and are counted in EVL_LATE. A late
-event is presented in cycle ``b + 3`` when nothing of lower key waits. Its
+event is presented in cycle ``b + 3`` when nothing of lower key waits. A late
+analyzed frame end is held at least until cycle ``b + 2`` (18.4.2) and is
+presented in cycle ``b + 4`` or later. Its
 raised time is at or above every key already released and every key queued
 ahead of it in its source, so the output stays in order.
 
@@ -3892,13 +3896,16 @@ verdict of a batch is ready when the sequencers' chain stage needs it, so an
 analyzed frame end is decided in the same cycle as any other event of its
 batch, however many frame ends the batch holds and whatever their streams.
 An analyzed frame end adds to ``W`` only while its stream state is not being
-read when it falls due (section 18.4.2), which does not happen at LATCOMP 0
-with four ports at line rate, because FRER starts the read from the parser
-result four or more cycles before the frame end falls due (section 20.4.2).
+read when it falls due (section 18.4.2). At LATCOMP 0 with four ports at line
+rate that does not happen, because FRER starts the read from the stream table's
+response five or more cycles before the frame end falls due and has one cycle
+to spare (section 20.4.2).
 
 The following table gives the decision latency with LATCOMP at 0. ``W`` of 1
 is the largest lane wait that ``make test-trig-latency`` measured at line rate
-with four ports of 64-octet frames and a decision in every entry.
+with four ports of 64-octet frames and a decision in every entry, on a lane
+that did not yet hold analyzed frame ends. It must be measured again with the
+hold.
 
 ==================================================  ======  ===  ==========
 Event class and case                                Cycles  W    ns
@@ -3927,15 +3934,17 @@ No record at or after a trigger's time may reach the capture packer ahead of
 its TRIGGER marker. A record of time ``t`` is presented no earlier than the
 cycle whose ``core_time`` is ``t + D_rec + 12.8`` ns (the five-cycle delay of
 the record lane). A trigger decided on an event of time ``t`` reaches the
-packer no later than ``t + L_evt + LATCOMP + 2.56 x (11 + W)`` ns, with
-one cycle for the notice and LATCOMP the largest of the four ports. A late
-event adds no time, because its raised time lies at or above the bound. The
-rule holds when
+packer no later than ``t + L_evt + LATCOMP + 2.56 x (12 + W)`` ns. The
+12 cycles are the quantization of ``c`` (one), the lane output (three), the
+sequencers (four), the notice (one) and the notice queue (up to three,
+section 19.6.2), and LATCOMP is the largest of the four ports. A late event
+adds no time, because its raised time lies at or above the bound. The rule
+holds when
 
-``LATCOMP <= D_rec - L_evt - 12.8 - 2.56 x (W - 1)`` ns.
+``LATCOMP <= D_rec + 12.8 - L_evt - 2.56 x (12 + W)`` ns.
 
 ``D_rec`` is 192 ns, so the marker order holds while LATCOMP stays at or below
-111 ns for ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
+103.5 ns for ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
 wait to every record, 245 octets per port at the worst record rate of
 30.6 Gb/s, which the 32 KiB record buffer absorbs.
 
@@ -4309,8 +4318,8 @@ Each stream has one row in a state memory and one row in a counter memory.
 Both are single-port memories of 4,096 rows addressed by the stream handle,
 each with its own address. The state of a stream that an analyzed frame end
 will need is read while the frame end still waits in the lane, starting from
-the parser's result, and is kept in a row table of 32 streams. The verdicts of
-a batch are decided together, in lane order, each one against the state that
+the stream table's response, and is kept in a row table of 32 streams. The
+verdicts of a batch are decided together, in lane order, each one against the state that
 the frame ends before it in lane order left, however many of them belong to
 its stream. The counters are updated later in lane order by a pipeline of
 their own. Any sequence of frames and software commands on one stream is
@@ -4497,35 +4506,44 @@ register, and all of them together, belong to the same update.
 20.4.1 Stream state reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The parser result of a frame with a stream handle and an R-TAG is a hint,
-taken at ``ISL_ANL_LAT`` after its END entry on every port. In the next cycle
-the hint finds its stream in the row table, or takes a free entry and queues a
-read of the state memory. Hints of one stream share one entry. Reads are
-issued one per cycle, lower port first, and a row is in the table two cycles
-after its read is issued. The table is the newest copy of every stream it
-holds, and a read takes the row from the state write-back buffer when the
-buffer holds the stream.
+Every frame gives the unit up to two hints on its port: the stream table's
+response to its lookup when the key is found, and its parser result at
+``ISL_ANL_LAT`` after its END entry when it has a stream handle and an R-TAG.
+In the cycle after a hint the unit finds the stream in the row table, or takes
+an entry and queues a read of the state memory. An analyzed frame end that
+arrives in the lane is looked up by its handle in the cycle after its arrival,
+in the same step as the hints of that cycle, so all hints and arrivals of one
+stream share one entry. A read whose queue is empty is issued in the cycle of
+its lookup. Reads for arrivals go first, then hint reads in port order, then
+the read of a command, one per cycle. A row is in the table two cycles after
+its read is issued. The table is the newest copy of every stream it holds,
+and a new entry takes the row from the state write-back buffer when the buffer
+holds the stream. The lane holds an analyzed frame end until its read has been
+issued (section 18.4.2).
 
-When an analyzed frame end arrives in the lane, the unit finds its entry in the
-cycle after the arrival, or takes an entry and queues a read when there was no
-hint. The lane holds the frame end until its read has been issued (section
-18.4.2). An entry stays in the table while a frame end in the lane or in the
-stages uses it, and for eight cycles after its last hint. Other entries are
-freed least recently used first, and a changed row is then written back
-through the state write-back buffer of eight rows. The buffer writes to the
-memory in cycles with no read. When it is full it writes its oldest row first
-and the read waits one cycle.
+An entry stays in the table while its read is outstanding, while a frame end
+in the lane or in the stages uses it, for eight cycles after its last hint,
+and in any cycle in which a hint or an arrival finds it. Other entries are
+given up least recently used first, an unchanged row before a changed one. A
+changed row is written back through the state write-back buffer of eight rows,
+and an entry whose row is changed is given up only when the buffer has room
+for it. The buffer writes to the memory in cycles with no read. A hint that
+finds no entry it may take is dropped, and its frame end is looked up again at
+its arrival. Read data are written only into the entry that asked for them
+while it still holds that stream.
 
 20.4.2 Lead of the reads
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-At LATCOMP 0 a hint is taken at most 59.38 ns after the frame end's deciding
-octet, which is the budget of section 18.5.1 without the builder's backlog. The
-frame end falls due in the first cycle ``c`` whose ``core_time`` is at least
-68 ns after that octet, four or more cycles after the hint. Four hints of one
-cycle issue their reads in the four cycles after it, no later than ``c``, so
-no analyzed frame end of four ports at line rate is held. A higher LATCOMP
-only lengthens the lead.
+At LATCOMP 0 the stream table's response for a frame of 64 octets comes at
+most 56.82 ns after the frame end's deciding octet, one cycle ahead of the
+parser result of section 18.5.1. The frame end falls due in the first cycle
+``c`` whose ``core_time`` is at least 68 ns after that octet, five or more
+cycles after the response. Four hints of one cycle issue their reads in the
+four cycles after it, and the last of them is seen by the lane one cycle
+before the frame end can be released. One read for an arrival can therefore
+go ahead of them, and no analyzed frame end of four ports at line rate is
+held. A higher LATCOMP only lengthens the lead.
 
 20.4.3 Verdicts
 ~~~~~~~~~~~~~~~
@@ -4649,8 +4667,8 @@ Offset  Name            Type  Reset         Description
 0x104   FRAMES          RO    0x00000000    frame ends analyzed
 0x108   UNTAGGED        RO    0x00000000    frame ends without a handle or R-TAG
 0x10C   BAD_CHECK       RO    0x00000000    frame ends with handle and R-TAG, FCS not good
-0x110   SKIPPED         RO    0x00000000    frame ends with a handle that entered
-                                            during the walk
+0x110   SKIPPED         RO    0x00000000    frame ends with a handle that arrived
+                                            in the event lane during the walk
 0x114   OVERFLOW        RO    0x00000000    frame ends with a handle that updated no
                                             stream, for lack of a row-table entry
                                             or of request-queue room
@@ -4701,10 +4719,13 @@ before it left it.
 20.6.2 Overload
 ~~~~~~~~~~~~~~~
 
-An analyzed frame end that finds no free row-table entry at its arrival in the
-lane is not held. It is given a zero verdict, updates no stream and is counted
-in OVERFLOW. When the request queue has no room for the counted frame ends of a
-batch as it enters V2, they are handled in the same way and the cycle's CMD
+An analyzed frame end that finds no row-table entry it may take at its arrival
+in the lane is not held. That happens when every entry is in use, or when the
+only free ones hold changed rows and the state write-back buffer is full. The
+frame end is given a zero verdict, updates no stream and is counted in
+OVERFLOW. When the request queue has no room for the counted frame ends of a
+batch as it enters V2, counting the requests of the two batches ahead that
+have not yet reached it, they are handled in the same way and the cycle's CMD
 write is refused. Neither happens at the rates of four 25 Gb/s ports while the
 largest LATCOMP exceeds the smallest by no more than 50 ns (section 18.4.6).
 
@@ -4713,9 +4734,10 @@ largest LATCOMP exceeds the smallest by no more than 50 ns (section 18.4.6).
 
 A core reset empties the row table, the stages, the request queue and both
 write-back buffers. Updates in flight are lost, and the memories are cleared
-again by the walk. While the walk runs, hints are ignored, no frame end is
-held in the lane, and frame ends with a handle are given a zero verdict and
-counted in SKIPPED. GLOBAL_TMO returns to 2.000 s, the key becomes invalid and
+again by the walk. While the walk runs, hints are ignored and no frame end is
+held in the lane. A frame end with a handle that arrives in the lane during
+the walk is given a zero verdict and counted in SKIPPED, even when it is
+released after the walk. GLOBAL_TMO returns to 2.000 s, the key becomes invalid and
 every global count returns to 0. A register access presented in the first
 cycle after reset is served.
 
