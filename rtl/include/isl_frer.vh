@@ -130,4 +130,35 @@
 `define ISL_FRER_CMD_SNAP     4
 `define ISL_FRER_CMD_STREAM   27:16
 
+// -----------------------------------------------------------------------------
+// Verdict stages
+// -----------------------------------------------------------------------------
+// Chain positions: 0 to 4 the frame ends of the batch ahead, 5 its command,
+// 6 to 10 the frame ends of the batch, 11 its command. Choice index 12 stands
+// for the row taken in stage G.
+`define ISL_FRER_VD_POS       12
+`define ISL_FRER_VD_NB        13
+`define ISL_FRER_VD_ROW       12
+`define ISL_FRER_VD_OWN       6
+`define ISL_FRER_VD_CMD_AHEAD 5
+`define ISL_FRER_VD_CMD_OWN   11
+`define ISL_FRER_SEQ_W        16
+`define ISL_FRER_CNT_SAT_W    8
+
+// Classes of a sequence number against a base, one-hot
+`define ISL_FRER_CLS_W        4
+`define ISL_FRER_CLS_ROGUE    0
+`define ISL_FRER_CLS_ZERO     1
+`define ISL_FRER_CLS_BEHIND   2
+`define ISL_FRER_CLS_AHEAD    3
+
+// Timeout choices, one-hot: the row, the command of the batch ahead, the
+// command of the batch
+`define ISL_FRER_TSEL_W       3
+
+// Command codes of CMD
+`define ISL_FRER_CODE_READ    2'd1
+`define ISL_FRER_CODE_CLEAR   2'd2
+`define ISL_FRER_CODE_TMO     2'd3
+
 `endif
