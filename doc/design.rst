@@ -929,6 +929,13 @@ The sequencers' watermark compare (``isl_trg_diff``) reads the sequencers'
 own input register, so the path from the FRER event queue that missed the
 2,560 ps period no longer exists.
 
+Stages V1, V2, C1 and C2 are built (``isl_frer_verdict`` with
+``isl_frer_terms``, ``isl_frer_chain``, ``isl_frer_rowbuild`` and
+``isl_frer_loss``) and are tested alone. The row table, stage G, the lane
+interface, the counter memory pipeline and the sequencers' verdict join are
+not built yet, so the block still uses the FRER analyzer with its event
+queue, and the figures of this chapter are those of the plan.
+
 8.2 Cycles of one batch
 -----------------------
 
@@ -1076,9 +1083,10 @@ and its predecessors, the following terms.
 * For every base, the lost-any term. It is the OR of the clear HISTORY bits
   at the sequence numbers ``q`` from ``b - 127`` to ``s - 128`` that lie in
   the window of ``R`` below FILL, with the positions of every predecessor
-  masked.
-* For every base and predecessor ``i``, a bit that is set when ``s_i`` lies in
-  that range with its HISTORY bit clear.
+  masked. A masked number is always received while the origin is ``R``: a
+  predecessor that did not pass was a duplicate of a received number, or
+  rogue and outside the range. So the mask needs no correction for
+  predecessors that did not pass.
 * For every base and origin, the length of the range from
   ``max(o + 1, b - 127)`` to ``s - 128``, which is
   ``min(s - o - 128, s - b)`` when positive, and for every predecessor whether
@@ -1100,8 +1108,6 @@ the case of section 20.3.3. A frame that advances the window counts a loss
 when one of the following holds.
 
 * The origin is ``R`` and the lost-any term of its base is set.
-* The origin is ``R``, and the bit of a predecessor that did not pass is set
-  while no passed predecessor carries the same number.
 * The range beyond the origin is longer than the number of passed
   predecessors since the origin that lie in it.
 

@@ -258,7 +258,8 @@ closed in the specification and the RTL.
 
 The following table lists the findings of the review of the changed FRER and
 event-lane plan. A test marked as not written is planned with the RTL of that
-plan, which is not yet built.
+plan whose unit is not yet built. The verdict stages are built and tested
+alone, and the rest of the plan is not built.
 
 .. list-table::
    :header-rows: 1
@@ -272,8 +273,8 @@ plan, which is not yet built.
    * - FR-01
      - A frame of the batch ahead fills a hole in the row, or the base lies more than 128 beyond ``R``, and the next frame of the stream is given a LOST verdict that its counter does not count
      - serious
-     - V1 masks the positions of every predecessor in the lost terms, forms a bit per predecessor for the holes it leaves open, and counts the range beyond the window from ``max(o + 1, b - 127)`` for the origin ``o`` and base ``b``. C1 counts with the same conditions
-     - Not written. Planned: the batch-level check of ``unit/frer`` against the model, with both cases of the microarchitecture's worked cases
+     - V1 masks the positions of every predecessor of the stream in the lost terms and counts the range beyond the window from ``max(o + 1, b - 127)`` for the origin ``o`` and base ``b``. C1 counts with the same conditions. The per-predecessor correction that was proposed is not needed, because a masked predecessor that did not pass carries a received number or lies outside the range
+     - ``unit/frer_verdict`` (both worked cases, in consecutive batches and one batch apart, and random batches against the model, with the lost count of every frame). The verdict stages are not yet joined to the FRER unit
    * - FR-02
      - A hint takes over an entry whose read is still outstanding, and the late read data overwrite another stream's row, which is later written to that stream's address
      - serious
@@ -308,7 +309,7 @@ plan, which is not yet built.
      - A SET_TIMEOUT in the batch ahead is not seen by the timeout compare of the next frame of its stream
      - moderate
      - V1 also forms the compares with the command's argument, and V2 selects them by the command's place in the chain
-     - Not written. Planned: the batch-level check of ``unit/frer`` with commands between batches
+     - ``unit/frer_verdict`` (a SET_TIMEOUT in the batch ahead of a frame 5 us later, and random commands between batches)
    * - FR-09
      - The fourth port's read has no cycle to spare, so one arrival read or command read holds a frame end, and five due events then give a wait of two cycles (93.6 ns)
      - moderate
@@ -333,12 +334,12 @@ plan, which is not yet built.
      - The worked wrap case gives wrong sequence numbers for the positions that leave
      - minor
      - Corrected
-     - Document review
+     - ``unit/frer_verdict`` runs the corrected case and a wrap with out-of-order numbers around it
    * - FR-14
      - V1's 64-bit timeout compares and V2's forward into stage G are long paths that the risk list does not name
      - minor
      - Each timeout compare sums three operands and forms only the carry out. The V2 chain with G's forward mux and the V1 compares are the first paths checked in synthesis
-     - Not run. Planned: a synthesis run of the verdict stages alone
+     - Partly. The verdict stages were synthesized alone outside the make targets and met the clock by the synthesis estimate, with the V1 compare against a SET_TIMEOUT argument as the latest path. Stage G and its forward mux are not built, so the path through them is not checked
    * - FR-15
      - The documents disagree on when a late analyzed frame end is presented, and on the latency budget
      - minor

@@ -380,6 +380,10 @@ trigger_seq       every trig_out edge to the cycle, windows, timers, thresholds,
                   late firings, one firing per arm
 frer              vector recovery against a C model, forwarding at every spacing,
                   token order, count-only frame ends, snapshot
+frer_verdict      verdict stages alone: every verdict, outcome, lost count and
+                  row after a batch against the sequential C model, replicas in
+                  one and in consecutive batches, holes filled by the batch
+                  ahead, wraps, timeouts, commands between batches, reset
 stats             snapshot at a PTP time with five events a cycle, steps,
                   consistent 64-bit reads
 lat_corr          pairing, timeouts, scrubber, refusals, histograms, snapshot
