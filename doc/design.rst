@@ -1122,7 +1122,10 @@ select bits, and selects times without arithmetic, so its serial part is
 narrow. The row build after it is one 128-bit shift. V2, together with G's
 forward mux that takes V2's rows in the same cycle, is the longest path of
 the unit and is the first to be checked in synthesis. The timeout compares of
-V1 are checked with it.
+V1 are checked with it. Synthesized alone, the verdict stages put a V1
+timeout compare at the clock and V2 below it. When layout confirms the V1
+compare as failing, the row keeps the deadline ``LAST + T x 1,024`` and each
+frame's deadline is formed in its own V1, so that V1 only compares.
 
 V1 forms its pair terms for every pair whatever the handles and uses them only
 where the handles match. A batch holds at most five slots and the batch ahead

@@ -339,7 +339,7 @@ alone, and the rest of the plan is not built.
      - V1's 64-bit timeout compares and V2's forward into stage G are long paths that the risk list does not name
      - minor
      - Each timeout compare sums three operands and forms only the carry out. The V2 chain with G's forward mux and the V1 compares are the first paths checked in synthesis
-     - Partly. The verdict stages were synthesized alone outside the make targets and met the clock by the synthesis estimate, with the V1 compare against a SET_TIMEOUT argument as the latest path. Stage G and its forward mux are not built, so the path through them is not checked
+     - Partly. The verdict stages were synthesized alone outside the make targets, also with a stand-in for G's forward mux on V2's rows. V2 was never the latest path. The latest path was always a V1 timeout compare, which met or missed the clock by a few tens of picoseconds from run to run, so the deadline kept in the row, as the review proposed, or a stage of its own is still needed
    * - FR-15
      - The documents disagree on when a late analyzed frame end is presented, and on the latency budget
      - minor

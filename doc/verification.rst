@@ -621,4 +621,7 @@ Gate list stop (ENABLE cleared)        checked at unit level only, ``tb_top`` ne
                                        ENABLE under traffic
 A core reset alone with events in      checked in the event lane's unit test only
 flight
+The changed FRER plan beyond its       not built. The verdict stages are tested alone by
+verdict stages (row table, stage G,    ``test-unit-frer_verdict`` and are not part of the design
+lane hold, verdict join, counters)
 =====================================  ==========================================================
