@@ -147,6 +147,14 @@ measured each.
   ports is decided up to 106 ns after its deciding octet, so a FRER trigger
   with the 100 ns default delay fires late and is counted late
   (`test-anl-frer-trig`). Every other event class is decided within 88.5 ns.
+  The microarchitecture gives a FRER analyzer beside the event lane that
+  removes this wait. Only its verdict stages are built, and they are tested
+  alone (`test-unit-frer_verdict`) but are not yet part of the block.
+- Two of the four mutant rows drawn in the FRER verdict stages (68 and 69)
+  survive `test-unit-frer_verdict`. Each changes only bits that no path reads
+  (the row offsets of command positions, and a loop pass past the last
+  position), but neither is proved equivalent yet. They are not among the rows
+  that `make mutants` runs.
 - The TRIGGER record converts its fire time with the epoch in force at its
   place in the ring, so a step between event and firing offsets it.
 - A record builder's drop marker that was placed in staging and is then lost
