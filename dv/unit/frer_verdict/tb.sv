@@ -146,6 +146,8 @@ module tb;
   int              stat_multi;
   int              stat_lost_count;
   int              stat_resets;
+  int              stat_ahead;
+  int              stat_tmo_ahead;
 
   // Handle set: a few streams, so that replicas and neighbours meet
   function automatic int pick_handle();
@@ -409,7 +411,7 @@ module tb;
   endtask
 
   // One run of batches, each presented with the rows of two batches before
-  task automatic run(int total, int reset_at);
+  task automatic run(int total);
     batch_t cur, none;
     expect_t pending[$];
     expect_t e;
@@ -437,6 +439,13 @@ module tb;
       if (k >= PIPE + 2) check_lost(lost_wait.pop_front(), k - PIPE - 2);
       for (int j = 0; j < cur.count; j++) begin
         for (int l = 0; l < j; l++) if (cur.handle[l] == cur.handle[j]) stat_multi++;
+        if (k >= 1) begin
+          batch_t ahead = batches[k-1];
+          for (int l = 0; l < ahead.count; l++) if (ahead.handle[l] == cur.handle[j]) stat_ahead++;
+          if (ahead.cmd && ahead.cmd_code == CODE_TMO && ahead.cmd_handle == cur.handle[j]) begin
+            stat_tmo_ahead++;
+          end
+        end
       end
     end
   endtask
@@ -463,7 +472,7 @@ module tb;
     rst_n = 1'b1;
 
     add_cases();
-    run(BATCHES / 2, 0);
+    run(BATCHES / 2);
 
     // Reset with batches in both stages, then start again from cleared rows
     @(negedge clk);
@@ -480,13 +489,16 @@ module tb;
     frer_model_global_timeout(global_tmo);
     @(negedge clk);
     expect_eq(m_vd_valid, 0, "no verdict after reset");
-    run(BATCHES / 2, 0);
+    run(BATCHES / 2);
 
     $display("INFO: duplicates %0d, lost %0d, out of order %0d, rogue %0d, same-stream pairs %0d",
              stat_kinds[0], stat_kinds[1], stat_kinds[2], stat_kinds[3], stat_multi);
     $display("INFO: numbers counted lost %0d, resets %0d", stat_lost_count, stat_resets);
+    $display("INFO: same-stream pairs with the batch ahead %0d, frames behind a SET_TIMEOUT %0d",
+             stat_ahead, stat_tmo_ahead);
     $display("RESULT: %0d checks, %0d errors", checks, errors);
-    if (errors == 0 && checks > 10000 && stat_kinds[1] > 0 && stat_multi > 0 && stat_resets > 0) $display("TEST PASSED");
+    if (errors == 0 && checks > 10000 && stat_kinds[1] > 0 && stat_multi > 0 && stat_resets > 0 &&
+        stat_ahead > 0 && stat_tmo_ahead > 0) $display("TEST PASSED");
     $finish;
   end
 
