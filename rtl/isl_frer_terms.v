@@ -15,11 +15,13 @@ module isl_frer_terms (
     input wire [5*`ISL_FRER_SEQ_W-1:0] s_seq,
     input wire [      5*`ISL_NS_W-1:0] s_time,
     input wire [ 5*`ISL_FRER_ST_W-1:0] s_row,
+    input wire [5*`ISL_FRER_TMO_W-1:0] s_tmo,
     input wire                         s_cmd_valid,
     input wire [                2-1:0] s_cmd_code,
     input wire [     `ISL_FRER_AW-1:0] s_cmd_handle,
     input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_arg,
     input wire [   `ISL_FRER_ST_W-1:0] s_cmd_row,
+    input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
     input wire [  `ISL_FRER_TMO_W-1:0] global_tmo,
 
     // Terms for stage V2
@@ -112,6 +114,8 @@ module isl_frer_terms (
   wire [   P*NW-1:0] pos_time;
   wire [  P*STW-1:0] pos_row;
   wire [OWN*STW-1:0] own_row = {s_cmd_row, s_row};
+  wire [ OWN*TW-1:0] own_tmo = {s_cmd_tmo, s_tmo};
+  wire [   P*TW-1:0] pos_tmo;
 
   assign pos_valid  = {s_cmd_valid, s_valid, m_valid[OWN+:OWN]};
   assign pos_frame  = {1'b0, s_valid, 1'b0, m_frame[OWN+:CA]};
@@ -167,16 +171,23 @@ module isl_frer_terms (
     for (y = 0; y < P; y = y + 1) begin : g_row
       if (y >= OWN) begin : g_own
         assign pos_row[y*STW+:STW] = own_row[(y-OWN)*STW+:STW];
+        assign pos_tmo[y*TW+:TW]   = own_tmo[(y-OWN)*TW+:TW];
       end else begin : g_ahead
         reg [STW-1:0] pick;
+        reg [TW-1:0] pick_tmo;
         integer j;
         always @* begin
-          pick = {STW{1'b0}};
+          pick     = {STW{1'b0}};
+          pick_tmo = {TW{1'b0}};
           for (j = OWN + OWN - 1; j >= OWN; j = j - 1) begin
-            if (same_any[j*P+y]) pick = own_row[(j-OWN)*STW+:STW];
+            if (same_any[j*P+y]) begin
+              pick     = own_row[(j-OWN)*STW+:STW];
+              pick_tmo = own_tmo[(j-OWN)*TW+:TW];
+            end
           end
         end
         assign pos_row[y*STW+:STW] = pick;
+        assign pos_tmo[y*TW+:TW]   = pick_tmo;
       end
     end
   endgenerate
@@ -202,8 +213,12 @@ module isl_frer_terms (
   wire [ P*P*FW-1:0] offset;
   wire [ P*P*FW-1:0] offset_row;
 
+  // The command's argument is tested for zero when it enters, so that the
+  // timeout compares of the next batch see only a select in front of the add.
+  reg                arg_set_reg;
   wire [     TW-1:0] arg_ahead = m_valid[CO] ? m_arg_own : {TW{1'b0}};
-  wire [     TW-1:0] tmo_ahead = (arg_ahead != 0) ? arg_ahead : global_tmo;
+  wire [     TW-1:0] tmo_ahead = arg_set_reg ? m_arg_own : global_tmo;
+  wire               tmo_ahead_on = arg_set_reg || (global_tmo != 0);
 
   generate
     for (y = 0; y < P; y = y + 1) begin : g_pos
@@ -214,14 +229,15 @@ module isl_frer_terms (
       wire [ HW-1:0] hist = row[`ISL_FRER_ST_HIST];
       wire [ FW-1:0] fill = row[`ISL_FRER_ST_FILL];
       wire [ NW-1:0] last = row[`ISL_FRER_ST_LAST];
-      wire [ TW-1:0] tmo_field = row[`ISL_FRER_ST_TMO];
-      wire [ TW-1:0] tmo_row = (tmo_field != 0) ? tmo_field : global_tmo;
+      wire [ TW-1:0] tmo_row = pos_tmo[y*TW+:TW];
       wire [ SW-1:0] to_row = seq_y - rec;
       wire [ SW-1:0] row_back = rec - seq_y;
       localparam IS_FRAME = (y != CA) && (y != CO);
       localparam IS_OWN = (y >= OWN) && (y != CO);
 
-      wire unused_row = &{1'b0, row[`ISL_FRER_ST_TAKE_ANY], fill, to_row, time_y, last, tmo_row};
+      wire unused_row = &{
+        1'b0, row[`ISL_FRER_ST_TAKE_ANY], row[`ISL_FRER_ST_TMO], fill, to_row, time_y, last, tmo_row
+      };
 
       // Class against the row and every earlier frame
       for (k = 0; k < NB; k = k + 1) begin : g_base
@@ -257,9 +273,8 @@ module isl_frer_terms (
           wire [NW-1:0] since = (k == RB) ? last : pos_time[KI*NW+:NW];
           wire [NW:0] limit_row = {1'b0, since} + {{(NW + 1 - TW - TS) {1'b0}}, tmo_row, {TS{1'b0}}};
           wire [NW:0] limit_cmd = {1'b0, since} + {{(NW + 1 - TW - TS) {1'b0}}, tmo_ahead, {TS{1'b0}}};
-          assign expired[(y*NB+k)*2] = (tmo_row != 0) && ({1'b0, time_y} >= limit_row);
-          assign expired[(y*NB+k)*2+1] = (y > CA) && (tmo_ahead != 0) &&
-                                         ({1'b0, time_y} >= limit_cmd);
+          assign expired[(y*NB+k)*2]   = (tmo_row != 0) && ({1'b0, time_y} >= limit_row);
+          assign expired[(y*NB+k)*2+1] = (y > CA) && tmo_ahead_on && ({1'b0, time_y} >= limit_cmd);
         end else begin : g_unused
           assign expired[(y*NB+k)*2+:2] = 2'b00;
         end
@@ -361,11 +376,13 @@ module isl_frer_terms (
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_valid <= {P{1'b0}};
-      m_frame <= {P{1'b0}};
+      m_valid     <= {P{1'b0}};
+      m_frame     <= {P{1'b0}};
+      arg_set_reg <= 1'b0;
     end else begin
-      m_valid <= pos_valid;
-      m_frame <= pos_frame;
+      m_valid     <= pos_valid;
+      m_frame     <= pos_frame;
+      arg_set_reg <= s_cmd_valid && (s_cmd_arg != 0);
     end
   end
 
