@@ -740,9 +740,6 @@ Port                   Dir    Width        Description
 ``s_ev_data``          in     5 x 480      events, ``ISL_EV_*`` format
 ``s_wm_valid``         in     1            watermark token after the batch
 ``s_wm_time``          in     80           token time
-``s_vd_valid``         in     5            FRER verdict of slot k, two cycles after
-                                           the batch
-``s_vd_kinds``         in     5 x 4        verdict bits, ``ISL_FK_*``
 ``trig_out``           out    4            trigger outputs
 ``m_fire_valid``       out    1            fire notice, a one-cycle pulse
 ``m_fire_seq``         out    2            sequencer of the notice
@@ -753,10 +750,7 @@ Port                   Dir    Width        Description
 ``cfg_post_count``     out    32           POST_COUNT, to the capture packer
 =====================  =====  ===========  ==============================================
 
-The events and the token come from the event lane's output register and are
-registered again at the unit's input. The verdicts come from FRER's verdict
-register and are used in the chain stage (section 8.2). A slot whose event has
-``ISL_EV_WM`` set carries a time only. It matches no
+A slot whose event has ``ISL_EV_WM`` set carries a time only. It matches no
 stage, takes no part in the configuration apply, and expires windows like an
 event of that time. The token port carries the time of the event lane's
 watermark (bits 79:0 of its common part).
@@ -764,44 +758,42 @@ watermark (bits 79:0 of its common part).
 7.9 FRER ports
 --------------
 
-The following table lists the ports. ``S`` is 5, the number of event slots,
-and ``ISL_EV_W`` is 480. The register bus, ``clk``, ``rst_n`` and
-``core_time`` (not used) are as before.
+The following table lists the ports. ``S`` is 5, the number of event slots, and
+``ISL_EV_W`` is 480.
 
 =================  =========  ===============  ==================================================
 Port               Direction  Width            Description
 =================  =========  ===============  ==================================================
-``s_sid_valid``    in         4                stream table response of port p
-``s_sid_hit``      in         4                the response found a key
-``s_sid_handle``   in         4 x 12           handle of the response
-``s_ph_valid``     in         4                parser result of port p, ``ph_valid``
-``s_ph_data``      in         4 x 152          parser result of port p, ``ph_data``
-``s_arr_valid``    in         5                lane accepted an event from source k
-``s_arr_index``    in         5 x 5            queue index of that event
-``s_arr_row``      in         5                the event is an analyzed frame end
-``s_arr_handle``   in         5 x 12           ``ISL_PH_HANDLE`` of that event
-``s_rel_valid``    in         S                lane released an event into slot k
-``s_rel_source``   in         S x 3            source of slot k
-``s_rel_index``    in         S x 5            queue index of slot k
-``m_row_ok``       out        5 x 32           row read issued for the lane entry
-``s_ev_valid``     in         S                lane batch, slot k valid
-``s_ev_data``      in         S x 480          lane batch, event of slot k
-``m_vd_valid``     out        S                verdict of slot k, two cycles after the batch
-``m_vd_kinds``     out        S x 4            verdict bits of slot k
+``clk``            in         1                core clock
+``rst_n``          in         1                synchronous reset, active low
+``core_time``      in         80               core monotonic time (not used, see 4.1)
+``rb_valid``       in         1                register access, held until ``rb_ack``
+``rb_write``       in         1                1 for a write
+``rb_addr``        in         20               byte address, window 0x07000 to 0x07FFF
+``rb_wdata``       in         32               write data
+``rb_ack``         out        1                one-cycle acknowledge
+``rb_rdata``       out        32               read data, valid with ``rb_ack``
+``s_ev_valid``     in         S                event in slot k
+``s_ev_data``      in         S x 480          event of slot k at ``[480k +: 480]``
+``s_wm_valid``     in         1                watermark token, after the cycle's events
+``s_wm_time``      in         80               token time
+``m_ev_valid``     out        S                event in slot k
+``m_ev_data``      out        S x 480          event with ``ISL_EV_FRER`` filled in
+``m_wm_valid``     out        1                watermark token, after the cycle's events
+``m_wm_time``      out        80               token time
 ``snap_valid``     in         1                snapshot key pulse
 ``snap_key``       in         64               snapshot key, monotonic ns
 =================  =========  ===============  ==================================================
 
-The arrival and release ports come from the lane's registers of cycle ``b``
-and ``d`` and are seen one cycle later. The stream table responses are those
-that the ports' parsers receive, taken in the same cycle. Every output is a flop. The unit never
-applies backpressure and holds no events.
+Input slots are filled in (time, port) order, slot 0 earliest, and need not be
+contiguous. Output slots are filled from slot 0 without gaps, in the order in
+which the events entered. The unit never applies backpressure.
 
 7.10 FRER memories
 ------------------
 
-The following table lists the memories. Each has its own address and enable.
-Both are ``isl_ram_sp`` wrappers over ``fakeram7_256x256`` macros.
+The following table lists the memories. Both are ``isl_ram_sp`` wrappers over
+``fakeram7_256x256`` macros.
 
 ==============  =============  =========  =========  ============  ======================
 Memory          Rows x bits    Bits used  Macros     Macro bits    Row layout
@@ -810,24 +802,22 @@ state           4,096 x 249    1.02 M     16 (1x16)  1.05 M        ``ISL_FRER_ST
 counters        4,096 x 1,088  4.46 M     80 (5x16)  5.24 M        ``ISL_FRER_CT_*``
 ==============  =============  =========  =========  ============  ======================
 
-A counter row is eight live counters (bits [511:0], counter ``k`` at ``[64k +:
-64]``), their snapshot copies (bits [1023:512]) and UPDATED (bits [1087:1024]).
-The wrapper pads the row to the 1,280 bits of five macro columns. An analyzed
-frame end reads 249 state bits when its row enters the row table, and a changed
-row writes them when it leaves. A counted frame end reads and writes 1,088
-counter bits. Each row is written whole, as the macros have no write mask.
+A counter row is eight live counters (bits [511:0], counter ``k`` at
+``[64k +: 64]``), their snapshot copies (bits [1023:512]) and UPDATED (bits
+[1087:1024]). The wrapper pads the row to the 1,280 bits of five macro
+columns. The memories share address, enable and write enable, so one counted
+frame end reads 1,337 bits and writes 1,337 bits, and each row is written
+whole, as the macros have no write mask.
 
-The row table (32 rows of 249 bits with handles), the side array (160
-entries of 7 bits), the read queue (32 entries of an entry index and a
-handle), the request queue (32 entries) and the two write-back buffers (8
-state rows and 8 counter rows with their handles) are flops,
-because every row of the table and the buffers is compared in every cycle and
-the table is read for five slots at once.
+The event queue (32 entries of 480 bits), the request queue (32 entries of 115
+bits) and the write-back buffer (8 rows of 1,337 bits and their handles) are
+flops, because the event queue is written and read five entries at a time and
+every row of the buffer is compared in every cycle.
 
 After reset the unit writes a cleared row (TAKE_ANY set, everything else zero)
 to every stream, one per cycle, for 4,096 cycles. STATUS.INIT is set meanwhile.
-Frame ends with a handle that arrive in the lane during the walk are neither
-counted nor analyzed and are counted in SKIPPED, and CMD writes are refused.
+Frame ends with a handle that enter during the walk are neither counted nor
+analyzed and are counted in SKIPPED, and CMD writes are refused.
 
 7.11 Statistics ports
 ---------------------
@@ -877,7 +867,7 @@ Port                Direction  Width                  Description
 ``rst_n``           in         1                      synchronous reset, active low
 ``core_time``       in         80                     monotonic time, not used
 ``rb_*``            in, out    see design 4.1         register bus of window 0x09000-0x09FFF
-``s_ev_valid``      in         5                      events of the lane, slot 0 earliest
+``s_ev_valid``      in         5                      events after FRER, slot 0 earliest
 ``s_ev_data``       in         5 x ``ISL_EV_W``       events
 ``s_wm_valid``      in         1                      watermark token
 ``s_wm_time``       in         80                     watermark time
@@ -901,7 +891,18 @@ been read. Every offset acknowledges, and an offset without a register reads 0.
 8.1 Design
 ----------
 
-The event lane's output register feeds the trigger sequencers, the statistics
+This chapter is the plan for a FRER analyzer beside the event lane, which
+removes the FRER event queue from the event path. Only its verdict stages V1,
+V2, C1 and C2 are built (``isl_frer_verdict`` with ``isl_frer_terms``,
+``isl_frer_chain``, ``isl_frer_rowbuild`` and ``isl_frer_loss``), and they are
+tested alone. The row table, stage G, the lane interface, the counter memory
+pipeline and the sequencers' verdict join are not built. The block therefore
+still contains the FRER analyzer with its event queue, as chapter 7 and the
+specification describe it, and every figure of this chapter is a figure of
+the plan. Section 8.12 lists the planned ports and 8.13 the changes that the
+plan makes to the specification.
+
+In the plan, the event lane's output register feeds the trigger sequencers, the statistics
 unit and the latency correlator directly. ``isl_frer`` no longer lies in the
 event path and holds no events. It reads the state of every stream that an
 analyzed frame end will need while the frame end still waits in the lane,
@@ -928,13 +929,6 @@ FRER verdicts to sequencers             FRER verdict register                cha
 The sequencers' watermark compare (``isl_trg_diff``) reads the sequencers'
 own input register, so the path from the FRER event queue that missed the
 2,560 ps period no longer exists.
-
-Stages V1, V2, C1 and C2 are built (``isl_frer_verdict`` with
-``isl_frer_terms``, ``isl_frer_chain``, ``isl_frer_rowbuild`` and
-``isl_frer_loss``) and are tested alone. The row table, stage G, the lane
-interface, the counter memory pipeline and the sequencers' verdict join are
-not built yet, so the block still uses the FRER analyzer with its event
-queue, and the figures of this chapter are those of the plan.
 
 8.2 Cycles of one batch
 -----------------------
@@ -1094,10 +1088,11 @@ and its predecessors, the following terms.
   the window of ``o`` and counts as received only when a passed predecessor
   carries it.
 * The timeout compares ``t >= LAST + T x 1,024`` and ``t >= t_i + T x 1,024``
-  for every predecessor, where ``T`` is the row's effective timeout. When the
-  batch ahead holds a SET_TIMEOUT of the handle, the same compares are also
-  formed with its argument (or GLOBAL_TMO for 0). Each compare sums three
-  operands and forms only the carry out, so no 64-bit difference is built.
+  for every predecessor, where ``T`` is the row's effective timeout (TIMEOUT,
+  or GLOBAL_TMO for 0), which stage G forms. When the batch ahead holds a
+  SET_TIMEOUT of the handle, the same compares are also formed with its
+  argument (or GLOBAL_TMO for 0). Each compare sums three operands and forms
+  only the carry out, so no 64-bit difference is built.
 
 Stage V2 runs the narrow chain in slot order over the batch ahead and then the
 batch. After each predecessor it carries the base, the origin, FILL, TAKE_ANY,
@@ -1122,10 +1117,19 @@ select bits, and selects times without arithmetic, so its serial part is
 narrow. The row build after it is one 128-bit shift. V2, together with G's
 forward mux that takes V2's rows in the same cycle, is the longest path of
 the unit and is the first to be checked in synthesis. The timeout compares of
-V1 are checked with it. Synthesized alone, the verdict stages put a V1
-timeout compare at the clock and V2 below it. When layout confirms the V1
-compare as failing, the row keeps the deadline ``LAST + T x 1,024`` and each
-frame's deadline is formed in its own V1, so that V1 only compares.
+V1 are checked with it.
+
+The timeout compares start from flops with their operands ready. Stage G
+forms the effective timeout of every slot's row (and of the command's row)
+while it takes the row, and V1 tests the argument of a command for zero when
+the command enters, so that the compares of the next batch find only a
+select between that argument and GLOBAL_TMO in front of the add. The state
+row keeps its 249 bits. G forms the effective timeout of a row that it takes
+from V2's output like any other field, by choosing among the effective values
+of the row's TIMEOUT and the two command arguments with the same selects that
+build the row, so no zero test follows V2's chain. The deadline itself
+(``LAST + T x 1,024``) is not formed in G, because G does not hold the frames'
+times, and a LAST forwarded from V2 would put a 64-bit add behind V2's chain.
 
 V1 forms its pair terms for every pair whatever the handles and uses them only
 where the handles match. A batch holds at most five slots and the batch ahead
@@ -1149,8 +1153,9 @@ that V2 checks for a batch is the free space of the queue less the requests
 still in C1 and C2 (up to twelve), because those land first. Requests are issued one per cycle into the counter
 memory's pipeline, which reads the counter row, adds the counts, takes the
 snapshot copy when the key requires it, and writes the row back through an
-eight-row buffer. Its forwarding is given in section 20.4.4 of the
-specification. The counter memory is single-port and has its own
+eight-row buffer. It forwards a counter row from the youngest earlier update
+of the same stream, as the present pipeline does (section 20.4.2 of the
+specification). The counter memory is single-port and has its own
 address and enable.
 
 8.7 Commands
@@ -1246,8 +1251,8 @@ stage                                      inside the window and the token after
 
 The following table compares the decision latency of this design, hop by hop,
 with the 34 cycles (87.04 ns) allocated to the block, at LATCOMP 0 and with no
-lane wait. The design's cycles are those of sections 18.5.1 and 18.5.2 of the
-specification.
+lane wait. The design's cycles are those of section 18.5.1 of the
+specification up to the lane, and those of 8.2 after it.
 
 =============================================  ==========  ====================
 Hop                                            Allocated   This design
@@ -1267,3 +1272,79 @@ to its event takes 13 cycles and not 8. The 100 ns default delay is still met
 with 11.52 ns to spare without a lane wait and 8.96 ns with a wait of one
 cycle. Recovering the allocation needs a shorter path from the entry to the
 event, which this design does not change.
+
+8.12 Planned ports and memories
+-------------------------------
+
+The following table lists the ports that ``isl_frer`` will have in the plan.
+``S`` is 5, the number of event slots. The register bus, ``clk``, ``rst_n``
+and ``core_time`` stay as in section 7.9, and the event and token ports of
+that section go away.
+
+=================  =========  ===============  ==================================================
+Port               Direction  Width            Description
+=================  =========  ===============  ==================================================
+``s_sid_valid``    in         4                stream table response of port p
+``s_sid_hit``      in         4                the response found a key
+``s_sid_handle``   in         4 x 12           handle of the response
+``s_ph_valid``     in         4                parser result of port p, ``ph_valid``
+``s_ph_data``      in         4 x 152          parser result of port p, ``ph_data``
+``s_arr_valid``    in         5                lane accepted an event from source k
+``s_arr_index``    in         5 x 5            queue index of that event
+``s_arr_row``      in         5                the event is an analyzed frame end
+``s_arr_handle``   in         5 x 12           ``ISL_PH_HANDLE`` of that event
+``s_rel_valid``    in         S                lane released an event into slot k
+``s_rel_source``   in         S x 3            source of slot k
+``s_rel_index``    in         S x 5            queue index of slot k
+``m_row_ok``       out        5 x 32           row read issued for the lane entry
+``s_ev_valid``     in         S                lane batch, slot k valid
+``s_ev_data``      in         S x 480          lane batch, event of slot k
+``m_vd_valid``     out        S                verdict of slot k, two cycles after the batch
+``m_vd_kinds``     out        S x 4            verdict bits of slot k
+``snap_valid``     in         1                snapshot key pulse
+``snap_key``       in         64               snapshot key, monotonic ns
+=================  =========  ===============  ==================================================
+
+The arrival and release ports come from the lane's registers of cycle ``b``
+and ``d`` and are seen one cycle later. The stream table responses are those
+that the ports' parsers receive, taken in the same cycle. Every output is a
+flop. The unit will never apply backpressure and will hold no events. The
+trigger sequencers gain ``s_vd_valid`` (5) and ``s_vd_kinds`` (5 x 4), which
+carry FRER's verdict register into their chain stage, and they register the
+lane's events and token at their input.
+
+The state and counter memories keep the sizes of section 7.10, but each gets
+its own address and enable. An analyzed frame end reads 249 state bits when
+its row enters the row table, and a changed row writes them when it leaves. A
+counted frame end reads and writes 1,088 counter bits. The row table (32 rows
+of 249 bits with handles), the side array (160 entries of 7 bits), the read
+queue (32 entries of an entry index and a handle), the request queue (32
+entries) and the two write-back buffers (8 state rows and 8 counter rows with
+their handles) are flops, because every row of the table and the buffers is
+compared in every cycle and the table is read for five slots at once.
+
+8.13 Changes to the specification
+---------------------------------
+
+The specification describes the block as built. The following table lists
+the sections that change when the plan is built, and how.
+
+===============  ==================================================================
+Section          Planned change
+===============  ==================================================================
+18.1, 18.4.5     the lane feeds the sequencers, the statistics unit and the latency
+                 correlator directly, and ``ISL_EV_FRER`` is 0 in every lane event
+18.4.2, 18.4.3   an analyzed frame end is held until FRER has issued its row read,
+                 and in the cycle after its arrival. A late one is presented in
+                 cycle ``b + 4`` or later
+18.5.2           decision at ``L_evt + LATCOMP + 2.56 x (8 + W)`` ns for every
+                 event class, FRER verdicts included (88.48 ns without a wait)
+18.6             12 cycles plus the wait to the packer, limit 103.5 ns
+19.2.1, 19.2.4   the FRER field is FRER's verdict for the slot, and the decision
+                 cycle is the fourth after the lane presents the event
+19.2.5, 19.2.6,  no late firing at DELAY 100 ns while LATCOMP stays at or below
+19.6.2           8.9 ns, and a notice five cycles after the lane presents the event
+20.1 to 20.4     verdicts beside the lane, row table, hints, counter pipeline
+20.5 PEAK        fields for the row table, the request queue and both write-back
+                 buffers in place of the event queue
+===============  ==================================================================

@@ -3628,9 +3628,8 @@ the header parser, the gate mirror and the preemption tracker, and turns them
 into events. An event names one instant, the time of the octet that decided it,
 and the decisions made there. Four trigger inputs give events of their own.
 The event lane orders the events of the four ports and the trigger inputs by
-time and hands them, with a watermark token, to the trigger sequencers, the
-statistics unit and the latency correlator. The FRER analyzer reads the lane's
-output beside them and gives its verdicts to the sequencers (section 20.4).
+time and hands them, with a watermark token, to the FRER stage and the trigger
+sequencers.
 
 18.2 Event Builder
 ------------------
@@ -3765,19 +3764,13 @@ source presents it, is checked in that cycle (18.4.3) and can be released from
 the next cycle on. Each cycle the lane releases up to two events from each
 source and up to five in all, and the released events are exactly the lowest
 keys at or below the bound among all queued events, so the output never
-decreases in key. An analyzed frame end (section 20.2.1) is held while FRER
-has not yet begun to read its stream state, and in the cycle after its
-arrival whatever its queue entry held before, so it is released no earlier
-than two cycles after its arrival. No event of a higher key is
-released while it is held. A frame end for which FRER has no row-table entry,
-or which arrives while FRER clears its memories, is not held (section 20.6). An event released in cycle ``d`` is
-presented in cycle ``d + 2``. An event of time ``t`` is therefore presented in
-cycle ``c + 3`` when it arrived no later than cycle ``c``. It waits longer only
-while more than five events of lower or equal key are due, while two events of
-its own source with lower keys leave, or while an analyzed frame end of lower
-key is held. When the lag is lowered, every event that falls due at once leaves
-at up to five per cycle, so the wait rises for a while (16 cycles were measured
-after a 50 ns step at line rate).
+decreases in key. An event released in cycle ``d`` is presented in cycle
+``d + 2``. An event of time ``t`` is therefore presented in cycle ``c + 3``
+when it arrived no later than cycle ``c``. It waits longer only while more
+than five events of lower or equal key are due, or while two events of its
+own source with lower keys leave. When the lag is lowered, every event that
+falls due at once leaves at up to five per cycle, so the wait rises for a
+while (16 cycles were measured after a 50 ns step at line rate).
 
 18.4.3 Late events
 ~~~~~~~~~~~~~~~~~~
@@ -3794,9 +3787,7 @@ A late event has its time raised to ``B``. An event whose time, after that
 step, lies below the newest event still queued from its own source is raised
 to that event's time. A port gives such an event when a raised LATCOMP takes
 effect. Both kinds carry ``ISL_EV_LATE`` and are counted in EVL_LATE. A late
-event is presented in cycle ``b + 3`` when nothing of lower key waits. A late
-analyzed frame end is held at least until cycle ``b + 2`` (18.4.2) and is
-presented in cycle ``b + 4`` or later. Its
+event is presented in cycle ``b + 3`` when nothing of lower key waits. Its
 raised time is at or above every key already released and every key queued
 ahead of it in its source, so the output stays in order.
 
@@ -3815,10 +3806,8 @@ flight.
 18.4.5 Output interface
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The following table lists the lane's output, which the trigger sequencers, the
-statistics unit, the latency correlator and the FRER analyzer take. The
-interface has no backpressure. ``ISL_EV_FRER`` is 0 in every event of the
-lane, and the sequencers take the verdict from FRER's verdict bus instead.
+The following table lists the lane's output, which the FRER stage takes and
+gives out unchanged in form. The interface has no backpressure.
 
 =================  ======  ==================================================
 Signal             Width   Description
@@ -3888,44 +3877,31 @@ every event of the budget is on time.
 18.5.2 Event to trigger decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sequencer decides at most ``L_evt + LATCOMP + 2.56 x (8 + W)`` ns after
-the event's time, where LATCOMP is the largest of the four ports and ``W`` the
-lane wait in cycles. The 8 cycles are the quantization of ``c`` (one), the
-lane output (three) and the sequencers (four, section 19.2.4). The FRER
-verdict of a batch is ready when the sequencers' chain stage needs it, so an
-analyzed frame end is decided in the same cycle as any other event of its
-batch, however many frame ends the batch holds and whatever their streams.
-An analyzed frame end adds to ``W`` only while its stream state is not being
-read when it falls due (section 18.4.2). At LATCOMP 0 with four ports at line
-rate that does not happen, because FRER starts the read from the stream table's
-response five or more cycles before the frame end falls due and has one cycle
-to spare (section 20.4.2).
+The sequencer decides at most ``L_evt + LATCOMP + 2.56 x (7 + F + W)`` ns
+after the event's time, where LATCOMP is the largest of the four ports, ``F``
+is the FRER delay in cycles and ``W`` the lane wait in cycles. The 7 cycles are
+the quantization of ``c`` (one), the lane output (three) and the sequencer
+(three). ``F`` is 1 for an event that FRER passes without a read, 5 for an
+analyzed frame end and for the events behind it, and up to 8 when frame ends
+of several ports arrive together (section 20.4.4).
 
-The following table gives the decision latency with LATCOMP at 0. ``W`` of 1
-is the largest lane wait that ``make test-trig-latency`` measured at line rate
-with four ports of 64-octet frames and a decision in every entry, on a lane
-that did not yet hold analyzed frame ends. It must be measured again with the
-hold.
+The following table gives the decision latency with LATCOMP at 0. The wait is
+the largest measured at line rate with four ports of 64-octet frames and a
+decision in every entry, and with mixed lengths.
 
-==================================================  ======  ===  ==========
-Event class and case                                Cycles  W    ns
-==================================================  ======  ===  ==========
-CMP, GATE, PRE and ERR entry events                 8       0    88.48
-end events, frame ends that are not analyzed        8       0    88.48
-TIN events                                          8       0    88.48
-FRER, one analyzed frame end                        8       0    88.48
-FRER, four ports' frame ends in one batch, four     8       0    88.48
-streams or replicas of fewer
-FRER, replicas of one stream in consecutive         8       0    88.48
-batches
-any of the above behind more than five due events   8       1    91.04
-==================================================  ======  ===  ==========
+==============================================  ===  ===  ==========
+Case                                            F    W    ns
+==============================================  ===  ===  ==========
+event passed by FRER in one cycle               1    0    88.48
+event passed by FRER in one cycle, waiting      1    1    91.04
+analyzed frame end, or an event behind it       5    0    98.72
+frame ends of several ports together            8    0    106.40
+==============================================  ===  ===  ==========
 
-The default trigger delay of 100 ns is met for every event while the largest
-LATCOMP stays at or below 8.9 ns. The figures are those of the design and
-must be confirmed by ``make test-trig-latency`` and ``make
-test-anl-frer-trig``, which measure them with frame ends of four ports
-bunched.
+The default trigger delay of 100 ns is met for every event that FRER passes in
+one cycle while LATCOMP stays at or below 8.9 ns. An analyzed frame end meets
+it only without a wait and with LATCOMP at or below 1.2 ns, and bunched frame
+ends are decided up to 6.4 ns late. Those firings are late firings (19.2.5).
 
 18.6 TRIGGER Marker Order
 -------------------------
@@ -3934,17 +3910,15 @@ No record at or after a trigger's time may reach the capture packer ahead of
 its TRIGGER marker. A record of time ``t`` is presented no earlier than the
 cycle whose ``core_time`` is ``t + D_rec + 12.8`` ns (the five-cycle delay of
 the record lane). A trigger decided on an event of time ``t`` reaches the
-packer no later than ``t + L_evt + LATCOMP + 2.56 x (12 + W)`` ns. The
-12 cycles are the quantization of ``c`` (one), the lane output (three), the
-sequencers (four), the notice (one) and the notice queue (up to three,
-section 19.6.2), and LATCOMP is the largest of the four ports. A late event
-adds no time, because its raised time lies at or above the bound. The rule
-holds when
+packer no later than ``t + L_evt + LATCOMP + 2.56 x (10 + F + W)`` ns, with
+one cycle for the notice and LATCOMP the largest of the four ports. A late
+event adds no time, because its raised time lies at or above the bound. The
+rule holds when
 
-``LATCOMP <= D_rec + 12.8 - L_evt - 2.56 x (12 + W)`` ns.
+``LATCOMP <= D_rec - L_evt - 12.8 - 2.56 x (F + W - 2)`` ns.
 
 ``D_rec`` is 192 ns, so the marker order holds while LATCOMP stays at or below
-103.5 ns for ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
+93 ns for ``F`` up to 8 and ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
 wait to every record, 245 octets per port at the worst record rate of
 30.6 Gb/s, which the 32 KiB record buffer absorbs.
 
@@ -4007,7 +3981,6 @@ capture. Every time held by the unit is monotonic time, so a step of PTP time
 between two stage events changes neither a window nor a fire time.
 
 The unit takes up to five events and one watermark token in every core cycle
-from the event lane, and the FRER verdicts of those events one cycle later,
 and processes them in lane order at that rate. The events of a cycle (a batch)
 arrive in slots 0 to 4 in (time, port) order, and the token follows them. The
 token is a lower limit for every later event and may lie below the events of
@@ -4038,9 +4011,8 @@ CLASS  Name     Event field     Port mask applied
 
 An event matches a stage when it is not a watermark item, its port is set in
 the stage's port mask (except for TIN), and the class field ANDed with the
-stage's MASK is not zero. The class field of FRER is the verdict that the FRER
-analyzer gives for the event (section 20.4.3). Fields narrower than 16 bits
-are tested against the low bits of MASK.
+stage's MASK is not zero. Fields narrower than 16 bits are tested against the
+low bits of MASK.
 
 A stage counts matching events. The event whose count reaches the stage's
 threshold (COUNT, where 0 counts as 1) completes the stage. The sequencer then
@@ -4086,23 +4058,22 @@ The fire time is ``F = t + DELAY`` in monotonic time, with ``t`` the time of
 the completing event and DELAY in whole ns (reset value 100). The sequencer
 disarms at the completing event, so it fires at most once per arm.
 
-The decision cycle is the fourth core cycle after the cycle in which the event
-lane presents the event. In that cycle ``F`` is first compared with
-``core_time``. ``trig_out[i]`` is asserted from the first cycle after the
-decision cycle whose ``core_time`` is at or after ``F``, for WIDTH cycles (0
-counts as 1). The comparison uses ``core_time`` plus the nominal period of 2.56
-ns, so the edge lands in that cycle as long as the time base runs at its
-nominal increment. A slew moves the edge by at most the slew's change of one
-period.
+The decision cycle is the third core cycle after the cycle in which the event
+is presented. In that cycle ``F`` is first compared with ``core_time``.
+``trig_out[i]`` is asserted from the first cycle after the decision cycle whose
+``core_time`` is at or after ``F``, for WIDTH cycles (0 counts as 1). The
+comparison uses ``core_time`` plus the nominal period of 2.56 ns, so the edge
+lands in that cycle as long as the time base runs at its nominal increment. A
+slew moves the edge by at most the slew's change of one period.
 
 19.2.5 Late firings
 ~~~~~~~~~~~~~~~~~~~
 
 A firing is late when ``core_time`` in its decision cycle is already at or
 after ``F``. ``trig_out[i]`` is then asserted in the next cycle, the notice has
-its late flag set, and LATE counts it. With DELAY at 100 ns, no firing is late,
-FRER verdicts included, while the largest LATCOMP stays at or below 8.9 ns
-(section 18.5.2).
+its late flag set, and LATE counts it. With DELAY at 100 ns, no firing on an
+event that FRER passes in one cycle is late while the largest LATCOMP stays at
+or below 8.9 ns (section 18.5.2).
 
 LAT_MAX holds the largest decision latency seen, which is ``core_time`` in the
 decision cycle minus the event time, in whole ns rounded down, taken over every
@@ -4113,10 +4084,10 @@ event (not watermark items) that the unit processes. It saturates at
 ~~~~~~~~~~~~~~
 
 Every firing gives one notice on ``m_fire_*``, first presented in the cycle
-after the decision cycle, five cycles after the lane presented the event.
-Notices waiting in the same cycle leave one per cycle, earliest event time
-first and the lower sequencer first on equal times, so a notice waits at most
-three more cycles.
+after the decision cycle, four cycles after the event was presented. Notices
+waiting in the same cycle leave one per cycle, earliest event time first and
+the lower sequencer first on equal times, so a notice waits at most three more
+cycles.
 
 19.2.7 Arm and disarm
 ~~~~~~~~~~~~~~~~~~~~~
@@ -4242,9 +4213,9 @@ Word    Bits     Content
 19.6.2 Notice latency
 ~~~~~~~~~~~~~~~~~~~~~
 
-A notice reaches the packer five core cycles after the event lane presents its
-deciding event, plus up to three cycles when several sequencers decide
-together.
+A notice reaches the packer four core cycles after its deciding event enters the
+sequencers, plus up to three cycles when several sequencers decide together.
+The FRER stage (section 20) lies between the event lane and the sequencers.
 The packer takes it into an eight-entry queue in the cycle it is presented,
 and compares the queue head with the item in its intake stage in the next
 cycle. Up to eight notices wait for their place. A notice that finds the queue
@@ -4300,30 +4271,30 @@ event lane latency plus the notice latency of 7.2.
 -----------
 
 ``isl_frer`` runs the IEEE 802.1CB vector recovery algorithm for 4,096 streams
-beside the event lane, on the core clock. It does not discard frames. It
-counts, for every stream, the frames and octets that the stream carries, the
-frames that a recovery function would pass, and the duplicates, losses,
-reordered frames, rogue frames and resets it sees. It gives each analyzed frame
-end the verdict for its frame so that a trigger can fire on it.
+on the event lane, between the lane and the trigger sequencers, on the core
+clock. It does not discard frames. It counts, for every stream, the frames and
+octets that the stream carries, the frames that a recovery function would
+pass, and the duplicates, losses, reordered frames, rogue frames and resets it
+sees. It marks each analyzed frame end with the verdict for its frame so that a
+trigger can fire on it.
 
-The unit takes every batch that the event lane presents and gives, two
-cycles later, a verdict for every slot of the batch on its verdict bus to the
-trigger sequencers. It holds no events and never delays the lane's output.
-Every frame end that carries a stream handle updates the counters of its
-stream. A frame end that also carries an R-TAG and a good FCS is analyzed: it
-runs the recovery, and its verdict is the FRER field that the sequencers
-match. Every other slot has a verdict of zero.
+Every event that enters the unit leaves it exactly once, in the order in which
+it entered, with the FRER field (``ISL_EV_FRER``) filled in. Every frame end
+that carries a stream handle updates the counters of its stream. A frame end
+that also carries an R-TAG and a good FCS is analyzed: it runs the recovery and
+waits for its verdict. All other events pass through the same queue without a
+read. The lane's watermark token travels with the events and never leaves
+ahead of an event that entered before it.
 
-Each stream has one row in a state memory and one row in a counter memory.
-Both are single-port memories of 4,096 rows addressed by the stream handle,
-each with its own address. The state of a stream that an analyzed frame end
-will need is read while the frame end still waits in the lane, starting from
-the stream table's response, and is kept in a row table of 32 streams. The
-verdicts of a batch are decided together, in lane order, each one against the state that
-the frame ends before it in lane order left, however many of them belong to
-its stream. The counters are updated later in lane order by a pipeline of
-their own. Any sequence of frames and software commands on one stream is
-therefore applied exactly in lane order.
+Each stream has one row in a state memory and one row in a counter memory. The
+two are single-port memories of 4,096 rows, addressed by the stream handle and
+always read and written together. A frame end with a handle reads both rows,
+updates them in a six-stage pipeline and writes them back through a write-back
+buffer. Reads are issued on demand, one per cycle. Writes drain from the
+buffer into cycles in which no read is issued. Every row that the pipeline
+uses is forwarded from the youngest earlier update of the same stream,
+wherever that update is, so any sequence of frames and software commands on
+one stream is applied exactly in order.
 
 20.2 Events
 -----------
@@ -4343,9 +4314,10 @@ number is ``ISL_PH_RSEQ``. A counted frame end that is not analyzed updates
 only FRAMES, OCTETS and UPDATED of its stream (20.3.4). It leaves the recovery
 state unchanged and is not held for a verdict.
 
-Every other event, including header events and frame ends without a handle, is
-given a zero verdict without a read. The global counts in section 20.5.1 record
-why a frame end was not analyzed.
+Every other event, including header events and frame ends without a handle,
+passes without a read. Every event that is not analyzed leaves with the FRER
+field zero. The global counts in section 20.5.1 record why a frame end was not
+analyzed.
 
 20.2.2 Verdict
 ~~~~~~~~~~~~~~
@@ -4363,17 +4335,29 @@ Bit  Name          Set when
 ===  ============  =====================================================
 
 A frame taken by take-any, or one that advances the window by exactly one with
-nothing lost, has a zero verdict.
+nothing lost, leaves with the field zero. The FRER field of every event that
+enters the unit is overwritten.
 
 20.2.3 Order and watermark
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verdicts are given in the lane's order, one per slot, for every batch the lane
-presents, up to five in a cycle. The unit neither holds nor reorders an event,
-and the watermark token goes from the lane to the sequencers without passing
-through it. The lane holds an analyzed frame end whose stream state the unit
-has not yet begun to read (section 18.4.2), so the verdict of every batch is
-ready two cycles after the lane presents it.
+Events leave in the order in which they entered, up to five in a cycle. An
+analyzed frame end holds back itself and every later event until its verdict
+is known. A frame end that is only counted holds back nothing.
+
+A watermark token is kept with its position, which is the position of the next
+event to enter after it. It leaves in the first cycle in which every event
+that entered before it has left, and it is placed after that cycle's events,
+which may include events that entered after it. When several tokens can leave
+in one cycle, only the latest leaves. Up to eight tokens wait.
+
+A token can replace the newest waiting token when that token does not leave in
+the same cycle. It does so when the newest token has the same position as the
+arriving one, or when eight tokens wait. The replacing token keeps its own
+time and its own position, so it still waits for every event that entered
+before it, and a token never leaves ahead of an event that entered before it.
+The replaced token never leaves. Tokens arrive in time order, so the bound that
+the replaced token gave is only made later.
 
 20.3 Recovery
 -------------
@@ -4476,8 +4460,7 @@ copied to the snapshot copies before the frame end is applied. A snapshot read
 (20.5.1) returns the copies when ``UPDATED >= K`` and the live values
 otherwise, so a stream not updated since the key reads its live values. Before
 the first key, snapshot reads return the live values. The key takes effect for
-frame ends that reach the counter stage C (20.4.4) from the cycle after the
-pulse. The statistics
+frame ends that reach stage C from the cycle after the pulse. The statistics
 unit arms a key before any event at or after it can reach the unit, which the
 lane's lag provides.
 
@@ -4485,7 +4468,7 @@ lane's lag provides.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The following table lists the commands. A command acts on one stream, in the
-order given in section 20.4.5.
+order given in section 20.4.3.
 
 ====  ===========  ====================================================================
 Code  Command      Effect
@@ -4503,132 +4486,112 @@ register, and all of them together, belong to the same update.
 20.4 Pipeline
 -------------
 
-20.4.1 Stream state reads
-~~~~~~~~~~~~~~~~~~~~~~~~~
+20.4.1 Stages
+~~~~~~~~~~~~~
 
-Every frame gives the unit up to two hints on its port: the stream table's
-response to its lookup when the key is found, and its parser result at
-``ISL_ANL_LAT`` after its END entry when it has a stream handle and an R-TAG.
-In the cycle after a hint the unit finds the stream in the row table, or takes
-an entry and queues a read of the state memory. An analyzed frame end that
-arrives in the lane is looked up by its handle in the cycle after its arrival,
-in the same step as the hints of that cycle, so all hints and arrivals of one
-stream share one entry. A read whose queue is empty is issued in the cycle of
-its lookup. Reads for arrivals go first, then hint reads in port order, then
-the read of a command, one per cycle. A row is in the table two cycles after
-its read is issued. The table is the newest copy of every stream it holds,
-and a new entry takes the row from the state write-back buffer when the buffer
-holds the stream. The lane holds an analyzed frame end until its read has been
-issued (section 18.4.2).
-
-An entry stays in the table while its read is outstanding, while a frame end
-in the lane or in the stages uses it, for eight cycles after its last hint,
-and in any cycle in which a hint or an arrival finds it. Other entries are
-given up least recently used first, an unchanged row before a changed one. A
-changed row is written back through the state write-back buffer of eight rows,
-and an entry whose row is changed is given up only when the buffer has room
-for it. The buffer writes to the memory in cycles with no read. A hint that
-finds no entry it may take is dropped, and its frame end is looked up again at
-its arrival. Read data are written only into the entry that asked for them
-while it still holds that stream.
-
-20.4.2 Lead of the reads
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-At LATCOMP 0 the stream table's response for a frame of 64 octets comes at
-most 56.82 ns after the frame end's deciding octet, one cycle ahead of the
-parser result of section 18.5.1. The frame end falls due in the first cycle
-``c`` whose ``core_time`` is at least 68 ns after that octet, five or more
-cycles after the response. Four hints of one cycle issue their reads in the
-four cycles after it, and the last of them is seen by the lane one cycle
-before the frame end can be released. One read for an arrival can therefore
-go ahead of them, and no analyzed frame end of four ports at line rate is
-held. A higher LATCOMP only lengthens the lead.
-
-20.4.3 Verdicts
-~~~~~~~~~~~~~~~
-
-The following table gives the stages of a batch that the lane releases in
-cycle ``d`` and presents in cycle ``p = d + 2``.
-
-=========  =====  =====================================================================
-Cycle      Stage  Work
-=========  =====  =====================================================================
-``d + 1``  G      row of every released analyzed frame end taken from the table
-``p``      V1     terms of every slot against the row and against every earlier
-                  frame end of its stream in the batch and in the batch ahead
-``p + 1``  V2     cases and verdicts in lane order, rows after the batch written to
-                  the table, verdicts registered
-``p + 2``  --     verdicts presented to the sequencers (``m_vd_*``)
-=========  =====  =====================================================================
-
-Every frame end is decided against the state that every frame end before it in
-lane order left, as if they were applied one at a time. The frame ends of one
-stream in one batch are applied in slot order, and a batch follows the batch
-released one cycle earlier. Sequence numbers are compared modulo 2^16, so a
-window that straddles the wrap of the sequence number is handled like any
-other. The verdict bus carries, for every slot of the batch, the four bits of
-section 20.2.2, zero for a slot that is not analyzed.
-
-20.4.4 Counters
-~~~~~~~~~~~~~~~
-
-After V2, the lost count of every analyzed frame end is formed in two more
-cycles, and every counted frame end and every command places one request, in
-lane order, into a request queue of 32 entries. One request is issued per
-cycle into the counter memory. A request passes the following stages, one per
-cycle.
+Counted frame ends and commands enter one request queue of 32 entries, in the
+order given in 20.4.3. One request is issued per cycle. A request passes the
+following stages, one per cycle.
 
 =====  =====  =====================================================================
 Cycle  Stage  Work
 =====  =====  =====================================================================
-0      I      issue, read of the counter memory at the stream handle
-1      R      read data, forwarded from the youngest earlier update
-2      C      counters, snapshot copy, command results
-3      W      finished row held in the stage register, written into the
-              counter write-back buffer at the end of the cycle
+0      I      issue, read of both memories at the stream handle
+1      R      read data, forwarded from the youngest earlier update (20.4.2)
+2      S      reset timeout, position against the window, new state
+3      P      lost count, verdict written to the event queue
+4      C      counters, snapshot copy, command results
+5      W      finished row held in the stage register, written into the
+              write-back buffer at the end of the cycle
 =====  =====  =====================================================================
 
-The counter write-back buffer holds eight rows, one per stream, and writes its
-oldest row in a cycle with no issue. A request is issued only while the rows in
-the buffer and the requests in stages R to W that write back number fewer than
-eight. The following table gives, for an earlier request A of the same stream,
-where a request B takes A's counters, by the number of cycles between their
+The state part of a row is final at the end of stage S, and the counter part
+at the end of stage C. A frame end that is only counted passes stages S and P
+without a change of state and gives no verdict.
+
+The write-back buffer holds eight rows. A row for a stream that already waits
+in the buffer replaces it in place, so the buffer holds at most one row per
+stream. In a cycle with no issue the oldest row is written to both memories,
+and it stays in the buffer until the end of that cycle. A request is issued
+only while the rows in the buffer and the requests in stages R to W that will
+write back number fewer than eight, so the buffer never overflows. READ writes
+nothing back.
+
+20.4.2 Forwarding
+~~~~~~~~~~~~~~~~~
+
+The row that a request uses is the result of the youngest earlier request to
+the same stream that writes back, or the memory row when there is none. While
+a request B is in stage R, the requests issued one to four cycles before it are
+in stages S, P, C and W, and every older one has entered the buffer or, through
+it, the memory. A row leaves the buffer only in a cycle with no issue, so B's
+read and the buffer together always hold the rows of those older requests.
+
+B takes the state in stage R from the youngest request of its stream in stages
+P, C or W, or else from the buffer, or else from the memory. In stage S it
+takes the state of the request issued one cycle before it, then in stage P,
+when that request is of the same stream.
+
+B takes the counters in stage R from the request in stage W, or else from the
+buffer, or else from the memory. In each of its stages S, P and C it takes them
+again from the request in stage W when that request is of the same stream, so
+the updates of the three requests issued just before it are taken as each
+finishes stage C.
+
+The following table gives, for an earlier request A of the same stream that
+writes back, where B takes A's update, by the number of cycles between their
 issues.
 
-=======  ===================================
-Spacing  Counters
-=======  ===================================
-1        in B's stage C, A in W
-2        in B's stage R, A in W
-3+       in B's stage R, buffer or memory
-=======  ===================================
+=======  ===========================  ===========================
+Spacing  State                        Counters
+=======  ===========================  ===========================
+1        in B's stage S, A in P       in B's stage C, A in W
+2        in B's stage R, A in P       in B's stage P, A in W
+3        in B's stage R, A in C       in B's stage S, A in W
+4        in B's stage R, A in W       in B's stage R, A in W
+5+       in B's stage R, buffer       in B's stage R, buffer
+         or memory                    or memory
+=======  ===========================  ===========================
 
-20.4.5 Order of commands
+Back-to-back updates to one stream need no stall.
+
+20.4.3 Order of requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A command written to CMD is accepted in the cycle before its ``rb_ack`` and
-first reads its stream's row like a hint. It is then decided in V2 behind the
-batch of the first cycle in which its row is in the table, and is applied
-after every frame end of that batch and the batches before it, and before
-every later one. The state part of its result is taken in V2 and the counter
-part in stage C. STATUS.DONE is set in the cycle after its request leaves
-stage C.
+Counted frame ends are queued in the order in which they enter, slot by slot.
+A command written to CMD is executed in the cycle before its ``rb_ack`` and
+queued after the frame ends that enter in that cycle. It is therefore applied
+after every frame end that entered up to and including that cycle, and before
+every later one. Its result is final, and STATUS.DONE set, five cycles after
+it is issued.
 
-20.4.6 Latency and throughput
+20.4.4 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The verdicts of every batch are presented two cycles after the lane presents
-the batch, whatever the number of analyzed frame ends in it and their streams.
-The unit adds no delay to the events themselves.
+An analyzed frame end that enters in cycle 0 with nothing ahead of it is
+issued in cycle 1, has its verdict in stage P in cycle 4 and leaves in cycle 5.
+An event that needs no verdict and has nothing ahead of it leaves in cycle 1,
+and this includes a frame end that is only counted.
 
-The state memory takes one read per analyzed frame end and one write per
-changed row freed from the table, and the counter memory one read and one write
-per request, less the rows that merge in the buffer. Four ports of 64-octet
-frames bring 0.38 counted frame ends per cycle. The testbench measures the
-verdict timing with four ports of 64-octet frames, the four frame ends of each
-period in one cycle, every frame end carrying a handle, and a READ command
-every 37 cycles.
+Requests are issued one per cycle in queue order, and an event leaves no
+earlier than every analyzed frame end that entered before it. Four analyzed
+frame ends that enter in one cycle are issued in cycles 1 to 4 and leave in
+cycles 5, 6, 7 and 8. A frame end that is only counted also takes an issue
+cycle, so an analyzed frame end queued behind three of them in one cycle also
+leaves in cycle 8, while they leave in cycle 1.
+
+The worst latency at line rate is 8 cycles (20.48 ns), for any event. The
+testbench measures it with four ports of 64-octet frames (one frame end per
+port every 10.5 cycles), the four frame ends of each period entering in one
+cycle, every frame end carrying a handle, and a READ command every 37 cycles.
+The request queue then holds at most five entries and the write-back buffer
+two rows, so no issue waits for the buffer.
+
+Each request reads its rows and writes them back later through single-port
+memories. A run of requests to different streams therefore sustains one
+request every two cycles once the buffer is full, and one per cycle while rows
+merge in the buffer. Four ports of 64-octet frames bring 0.38 counted frame
+ends per cycle. The event queue holds 32 events.
 
 20.5 Registers
 --------------
@@ -4663,19 +4626,18 @@ Offset  Name            Type  Reset         Description
                                             k = 0 to 7
 0x084   RES_CNT_HI(k)   RO    0x00000000    counter k [63:32], at 0x084 + 8k,
                                             k = 0 to 7
-0x100   EVENTS          RO    0x00000000    events of the lane batches
+0x100   EVENTS          RO    0x00000000    events that entered
 0x104   FRAMES          RO    0x00000000    frame ends analyzed
 0x108   UNTAGGED        RO    0x00000000    frame ends without a handle or R-TAG
 0x10C   BAD_CHECK       RO    0x00000000    frame ends with handle and R-TAG, FCS not good
-0x110   SKIPPED         RO    0x00000000    frame ends with a handle that arrived
-                                            in the event lane during the walk
-0x114   OVERFLOW        RO    0x00000000    frame ends with a handle that updated no
-                                            stream, for lack of a row-table entry
-                                            or of request-queue room
-0x118   PEAK            see   0x00000000    [7:0] row table, [15:8] request queue,
-                                            [23:16] state write-back buffer, [31:24]
-                                            counter write-back buffer, peak
-                                            occupancy; a write clears all four
+0x110   SKIPPED         RO    0x00000000    frame ends with a handle that entered
+                                            during the walk
+0x114   OVERFLOW        RO    0x00000000    events dropped, and frame ends with a
+                                            handle passed without a read, for lack
+                                            of queue room
+0x118   PEAK            see   0x00000000    [7:0] event queue, [15:8] request queue,
+                                            [23:16] write-back buffer, peak occupancy;
+                                            a write clears all three
 ======  ==============  ====  ============  ==========================================
 
 The counter index ``k`` is given in 20.3.4. The RES registers hold the values
@@ -4708,38 +4670,30 @@ DONE and sets BUSY.
 20.6.1 Requests that meet on one stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The outcome when updates meet on one stream is fixed by lane order and by
-section 20.4.5. Replicas released in one cycle are applied in slot order, and
-replicas released in consecutive cycles in the order of their release, with no
-wait in either case. A CLEAR applied behind a frame end of the same stream
-erases that frame's counts, and a frame end applied behind the CLEAR is taken
-by take-any. A READ returns the stream as every frame end and command applied
-before it left it.
+The outcome when updates meet on one stream is fixed by the order of 5.3. A
+CLEAR queued behind a frame end of the same stream erases that frame's counts,
+and a frame end queued behind the CLEAR is taken by take-any. Replicas that
+arrive in one cycle on four ports are applied in slot order. A READ returns the
+stream as every request queued before it left it.
 
 20.6.2 Overload
 ~~~~~~~~~~~~~~~
 
-An analyzed frame end that finds no row-table entry it may take at its arrival
-in the lane is not held. That happens when every entry is in use, or when the
-only free ones hold changed rows and the state write-back buffer is full. The
-frame end is given a zero verdict, updates no stream and is counted in
-OVERFLOW. When the request queue has no room for the counted frame ends of a
-batch as it enters V2, counting the requests of the two batches ahead that
-have not yet reached it, they are handled in the same way and the cycle's CMD
-write is refused. Neither happens at the rates of four 25 Gb/s ports while the
-largest LATCOMP exceeds the smallest by no more than 50 ns (section 18.4.6).
+The event lane can deliver five events in a cycle, and the unit issues at most
+one request per cycle (20.4.4). When the events of a cycle do not fit the
+32-entry event queue, all of them are dropped and counted in OVERFLOW. When
+the counted frame ends of a cycle do not fit the request queue, they pass with
+the FRER field zero, update no stream, are counted in OVERFLOW, and the cycle's
+CMD write is refused. Neither happens at the rates of four 25 Gb/s ports.
 
 20.6.3 Reset
 ~~~~~~~~~~~~
 
-A core reset empties the row table, the stages, the request queue and both
-write-back buffers. Updates in flight are lost, and the memories are cleared
-again by the walk. While the walk runs, hints are ignored and no frame end is
-held in the lane. A frame end with a handle that arrives in the lane during
-the walk is given a zero verdict and counted in SKIPPED, even when it is
-released after the walk. GLOBAL_TMO returns to 2.000 s, the key becomes invalid and
-every global count returns to 0. A register access presented in the first
-cycle after reset is served.
+A core reset empties the event queue, the request queue, the pipeline and the
+write-back buffer. Events inside are lost, and the memories are cleared again
+by the walk. GLOBAL_TMO returns to 2.000 s, the key becomes invalid and every
+global count returns to 0. A register access presented in the first cycle after
+reset is served.
 
 21 Statistics
 =============
@@ -4752,11 +4706,11 @@ every port and traffic class, and of the record path, with a snapshot copy of
 each counter taken at a programmed PTP time. It runs on the core clock and
 serves the register window 0x08000-0x08FFF.
 
-Counters change in two ways. End events from the event lane carry a time and
-update the port and class counters. The 32-bit wrapping counters of the record
-builders, the packer, the record lane and the event lane carry no time. The
-unit takes their values every cycle and adds the change from the previous
-cycle, which extends them to 64 bits.
+Counters change in two ways. End events from the event lane, after the FRER
+stage, carry a time and update the port and class counters. The 32-bit
+wrapping counters of the record builders, the packer, the record lane and the
+event lane carry no time. The unit takes their values every cycle and adds
+the change from the previous cycle, which extends them to 64 bits.
 
 Every counter has one row of a 1R1W RAM of 166 words of 128 bits, the live
 value in bits [63:0] and the snapshot copy in bits [127:64]. In front of the
@@ -5021,7 +4975,7 @@ that first cycle are not counted, and counting starts with the second cycle.
 =====================
 
 The latency correlator measures the latency of a device under test between the
-two ports of a tap pair. It observes the event lane's output and
+two ports of a tap pair. It observes the event lane after the FRER stage and
 never changes, delays or removes an event. A frame end from the ingress port of
 a pair inserts the frame's key and first-octet time into a table. A frame end
 from the egress port looks the key up, and a hit gives the latency, which is the

@@ -981,13 +981,11 @@ static inline uint32_t isl_rec_left_ns(uint64_t word0)
 #define ISL_FRER_RES_SEQ_FILL_MASK      0xFF000000u
 
 /* PEAK fields */
-#define ISL_FRER_PEAK_ROWS_MASK         0x000000FFu
+#define ISL_FRER_PEAK_EVENTS_MASK       0x000000FFu
 #define ISL_FRER_PEAK_REQUESTS_SHIFT    8u
 #define ISL_FRER_PEAK_REQUESTS_MASK     0x0000FF00u
 #define ISL_FRER_PEAK_WB_SHIFT          16u
 #define ISL_FRER_PEAK_WB_MASK           0x00FF0000u
-#define ISL_FRER_PEAK_CWB_SHIFT         24u
-#define ISL_FRER_PEAK_CWB_MASK          0xFF000000u
 
 /* Counter indices */
 #define ISL_FRER_CNT_PASSED             0u
