@@ -126,6 +126,7 @@ module tb;
     int             cmd_code;
     int             cmd_handle;
     int unsigned    cmd_arg;
+    int unsigned    global;
     logic [STW-1:0] grow[SLOTS+1];
   } batch_t;
 
@@ -146,6 +147,8 @@ module tb;
   int              sender[HANDLES];
   longint unsigned now_ns;
   int              profile;
+  int unsigned     base_tmo;
+  int              stat_global_writes;
   int              stat_kinds[4];
   int              stat_multi;
   int              stat_lost_count;
@@ -179,9 +182,11 @@ module tb;
   batch_t directed[$];
 
   function automatic void add_batch(int handle, int seqs[$], int cmd_code = 0,
-                                    int unsigned cmd_arg = 0, int gap_ns = 2);
+                                    int unsigned cmd_arg = 0, int gap_ns = 2,
+                                    int unsigned global = 0);
     batch_t b;
     now_ns += gap_ns;
+    b.global = (global != 0) ? global : base_tmo;
     b.count = seqs.size();
     for (int j = 0; j < SLOTS; j++) begin
       b.handle[j] = (j < b.count) ? handle : 0;
@@ -244,6 +249,14 @@ module tb;
     add_batch(205, '{}, CODE_TMO, 2);
     add_batch(205, '{}, CODE_READ);
     add_batch(205, '{40});
+`ifdef FRER_TB_GLOBAL_WRITES
+    // GLOBAL_TMO lowered between a frame 5 us after its stream's last one and
+    // the next frame of the stream
+    add_window(206, -27, 100, 1000);
+    add_batch(206, '{101}, 0, 0, 5000, `ISL_FRER_TMO_RESET);
+    add_batch(206, '{102}, 0, 0, 2, 3);
+    add_batch(206, '{103});
+`endif
   endfunction
 
   function automatic batch_t make_batch();
@@ -268,6 +281,15 @@ module tb;
     b.cmd_code = $urandom_range(CODE_READ, CODE_TMO);
     b.cmd_handle = pick_handle();
     b.cmd_arg = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 6);
+    b.global = base_tmo;
+`ifdef FRER_TB_GLOBAL_WRITES
+    // GLOBAL_TMO written between batches now and then
+    if ($urandom_range(0, 49) == 0) begin
+      base_tmo = (base_tmo == 3) ? `ISL_FRER_TMO_RESET : 3;
+      stat_global_writes++;
+    end
+    b.global = base_tmo;
+`endif
     return b;
   endfunction
 
@@ -300,6 +322,7 @@ module tb;
       e.reset[j] = 0;
       e.lost[j] = 0;
     end
+    frer_model_global_timeout(b.global);
     for (int j = 0; j < b.count; j++) begin
       longint unsigned passed0 = frer_model_count(b.handle[j], 0, `ISL_FRER_CNT_PASSED);
       longint unsigned resets0 = frer_model_count(b.handle[j], 0, `ISL_FRER_CNT_RESETS);
@@ -353,6 +376,7 @@ module tb;
     s_cmd_row = '0;
     s_cmd_tmo = '0;
     if (!present) return;
+    global_tmo = b.global;
     for (int j = 0; j < b.count; j++) begin
       s_valid[j] = 1'b1;
       s_handle[j*AW+:AW] = b.handle[j][AW-1:0];
@@ -472,7 +496,8 @@ module tb;
     profile = $urandom_range(0, 2);
     $display("INFO: profile %0d", profile);
     rst_n = 1'b0;
-    global_tmo = (profile == 1) ? 32'd3 : `ISL_FRER_TMO_RESET;
+    base_tmo = (profile == 1) ? 32'd3 : `ISL_FRER_TMO_RESET;
+    global_tmo = base_tmo;
     idle.count = 0;
     idle.cmd = 0;
     drive(idle, 1'b0);
@@ -509,6 +534,9 @@ module tb;
     $display("INFO: numbers counted lost %0d, resets %0d", stat_lost_count, stat_resets);
     $display("INFO: same-stream pairs with the batch ahead %0d, frames behind a SET_TIMEOUT %0d",
              stat_ahead, stat_tmo_ahead);
+`ifdef FRER_TB_GLOBAL_WRITES
+    $display("INFO: GLOBAL_TMO writes between random batches %0d", stat_global_writes);
+`endif
     $display("RESULT: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 10000 && stat_kinds[1] > 0 && stat_multi > 0 && stat_resets > 0 &&
         stat_ahead > 0 && stat_tmo_ahead > 0) $display("TEST PASSED");
