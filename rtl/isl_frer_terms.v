@@ -16,12 +16,14 @@ module isl_frer_terms (
     input wire [      5*`ISL_NS_W-1:0] s_time,
     input wire [ 5*`ISL_FRER_ST_W-1:0] s_row,
     input wire [5*`ISL_FRER_TMO_W-1:0] s_tmo,
+    input wire [5*`ISL_FRER_TMO_W-1:0] s_tmo_before,
     input wire                         s_cmd_valid,
     input wire [                2-1:0] s_cmd_code,
     input wire [     `ISL_FRER_AW-1:0] s_cmd_handle,
     input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_arg,
     input wire [   `ISL_FRER_ST_W-1:0] s_cmd_row,
     input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
+    input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
     input wire [  `ISL_FRER_TMO_W-1:0] global_tmo,
 
     // Terms for stage V2
@@ -115,6 +117,7 @@ module isl_frer_terms (
   wire [  P*STW-1:0] pos_row;
   wire [OWN*STW-1:0] own_row = {s_cmd_row, s_row};
   wire [ OWN*TW-1:0] own_tmo = {s_cmd_tmo, s_tmo};
+  wire [ OWN*TW-1:0] own_tmo_before = {s_cmd_tmo_before, s_tmo_before};
   wire [   P*TW-1:0] pos_tmo;
 
   assign pos_valid  = {s_cmd_valid, s_valid, m_valid[OWN+:OWN]};
@@ -167,7 +170,9 @@ module isl_frer_terms (
     end
 
     // Rows: a position of the batch ahead takes the row of the first
-    // position of this batch with its stream.
+    // position of this batch with its stream. Its timeout is formed with the
+    // GLOBAL_TMO that the batch ahead was judged with, so that a write between
+    // the two batches does not judge its frames again with another value.
     for (y = 0; y < P; y = y + 1) begin : g_row
       if (y >= OWN) begin : g_own
         assign pos_row[y*STW+:STW] = own_row[(y-OWN)*STW+:STW];
@@ -182,7 +187,7 @@ module isl_frer_terms (
           for (j = OWN + OWN - 1; j >= OWN; j = j - 1) begin
             if (same_any[j*P+y]) begin
               pick     = own_row[(j-OWN)*STW+:STW];
-              pick_tmo = own_tmo[(j-OWN)*TW+:TW];
+              pick_tmo = own_tmo_before[(j-OWN)*TW+:TW];
             end
           end
         end

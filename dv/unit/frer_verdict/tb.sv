@@ -55,13 +55,16 @@ module tb;
   logic [     SLOTS*NW-1:0] s_time;
   logic [    SLOTS*STW-1:0] s_row;
   logic [     SLOTS*TW-1:0] s_tmo;
+  logic [     SLOTS*TW-1:0] s_tmo_before;
   logic                     s_cmd_valid;
   logic [              1:0] s_cmd_code;
   logic [           AW-1:0] s_cmd_handle;
   logic [           TW-1:0] s_cmd_arg;
   logic [          STW-1:0] s_cmd_row;
   logic [           TW-1:0] s_cmd_tmo;
+  logic [           TW-1:0] s_cmd_tmo_before;
   logic [           TW-1:0] global_tmo;
+  logic [           TW-1:0] global_before;
   logic [        SLOTS-1:0] m_vd_valid;
   logic [     SLOTS*FK-1:0] m_vd_kinds;
   logic [        SLOTS-1:0] m_passed;
@@ -80,12 +83,14 @@ module tb;
       .s_time      (s_time),
       .s_row       (s_row),
       .s_tmo       (s_tmo),
+      .s_tmo_before(s_tmo_before),
       .s_cmd_valid (s_cmd_valid),
       .s_cmd_code  (s_cmd_code),
       .s_cmd_handle(s_cmd_handle),
       .s_cmd_arg   (s_cmd_arg),
       .s_cmd_row   (s_cmd_row),
       .s_cmd_tmo   (s_cmd_tmo),
+      .s_cmd_tmo_before(s_cmd_tmo_before),
       .global_tmo  (global_tmo),
       .m_vd_valid  (m_vd_valid),
       .m_vd_kinds  (m_vd_kinds),
@@ -358,8 +363,8 @@ module tb;
   // Drive and check
   // ===========================================================================
   // Stage G's effective timeout of a row
-  function automatic logic [TW-1:0] effective_tmo(logic [STW-1:0] row);
-    return (row[`ISL_FRER_ST_TMO] != 0) ? row[`ISL_FRER_ST_TMO] : global_tmo;
+  function automatic logic [TW-1:0] effective_tmo(logic [STW-1:0] row, logic [TW-1:0] global);
+    return (row[`ISL_FRER_ST_TMO] != 0) ? row[`ISL_FRER_ST_TMO] : global;
   endfunction
 
   task automatic drive(ref batch_t b, input bit present);
@@ -369,13 +374,16 @@ module tb;
     s_time = '0;
     s_row = '0;
     s_tmo = '0;
+    s_tmo_before = '0;
     s_cmd_valid = 1'b0;
     s_cmd_code = '0;
     s_cmd_handle = '0;
     s_cmd_arg = '0;
     s_cmd_row = '0;
     s_cmd_tmo = '0;
+    s_cmd_tmo_before = '0;
     if (!present) return;
+    global_before = global_tmo;
     global_tmo = b.global;
     for (int j = 0; j < b.count; j++) begin
       s_valid[j] = 1'b1;
@@ -383,7 +391,8 @@ module tb;
       s_seq[j*SW+:SW] = b.seq[j][SW-1:0];
       s_time[j*NW+:NW] = b.time_ns[j];
       s_row[j*STW+:STW] = model_row(b.handle[j]);
-      s_tmo[j*TW+:TW] = effective_tmo(s_row[j*STW+:STW]);
+      s_tmo[j*TW+:TW] = effective_tmo(s_row[j*STW+:STW], global_tmo);
+      s_tmo_before[j*TW+:TW] = effective_tmo(s_row[j*STW+:STW], global_before);
       b.grow[j] = s_row[j*STW+:STW];
     end
     s_cmd_valid = b.cmd[0];
@@ -391,7 +400,8 @@ module tb;
     s_cmd_handle = b.cmd_handle[AW-1:0];
     s_cmd_arg = b.cmd_arg;
     s_cmd_row = model_row(b.cmd_handle);
-    s_cmd_tmo = effective_tmo(s_cmd_row);
+    s_cmd_tmo = effective_tmo(s_cmd_row, global_tmo);
+    s_cmd_tmo_before = effective_tmo(s_cmd_row, global_before);
     b.grow[SLOTS] = s_cmd_row;
   endtask
 
