@@ -1131,6 +1131,13 @@ build the row, so no zero test follows V2's chain. The deadline itself
 (``LAST + T x 1,024``) is not formed in G, because G does not hold the frames'
 times, and a LAST forwarded from V2 would put a 64-bit add behind V2's chain.
 
+V1 runs the compares of the batch ahead again, because V2 runs that batch's
+chain again before the batch's own. G therefore forms each effective timeout
+twice, with GLOBAL_TMO of its own cycle and with that of the cycle before,
+and V1 takes the second for the positions of the batch ahead. A write of
+GLOBAL_TMO then applies to the batches that pass G from the next cycle on,
+and never judges one frame with two values.
+
 V1 forms its pair terms for every pair whatever the handles and uses them only
 where the handles match. A batch holds at most five slots and the batch ahead
 five frame ends and a command, so V1 forms 10 pair terms within the batch and
@@ -1347,4 +1354,6 @@ Section          Planned change
 20.1 to 20.4     verdicts beside the lane, row table, hints, counter pipeline
 20.5 PEAK        fields for the row table, the request queue and both write-back
                  buffers in place of the event queue
+20.5 GLOBAL_TMO  a write applies to the analyzed frame ends that pass stage G
+                 from the cycle after the write
 ===============  ==================================================================

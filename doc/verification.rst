@@ -344,50 +344,53 @@ The following table lists the unit testbenches (``make test-unit-<name>``).
 Each checks its unit against a model written from the specification, on fixed
 seeds, with the unit's bound checker.
 
-================  ==============================================================
-Unit              What it checks
-================  ==============================================================
-rx_port           delineation, code table, CRC and mCRC, errors, per-entry code
-                  errors, line events, timestamps, cuts ended by an idle or a
-                  ``/S/`` on every pair of lanes, starts received without data
-async_fifo        crossing under traffic, each reset alone, pointer clears
-time_base         PTP time, set, steps with the step lead, slew, 1PPS, servo
-bus_sync, ram     configuration crossing, RAM wrappers against their macros
-record_builder    records, drops, filter with comparators, analysis fields, the
-                  time left code over every exponent and at saturation,
-                  adoption at the take cycle, time replacement
-event_merger      record lane order, ties, steps, late items, D_rec
-capture_packer    packing, buffer ends, timer, staging drops, steps, TRIGGER and
-                  STOPPED records, triggered stop, notice queue, staging markers
-                  with no record after them within the stated bound, a timer
-                  close held back by a full close table, dropped builder drop
-                  markers counted by their content
-dma               descriptors, bursts, completions, errors, throughput
-regs              every register, apply, unit windows, first cycle after reset
-hdr_parser        every header form from scapy cases, comparators at every
-                  anchor, signature, stream keys, fragments with express frames
-                  between, early class, adoption, moved TPIDs, R-TAG, PTP and
-                  IP EtherTypes and PTP ports
-stream_id         hashes, fill order, refusal, moves, four ports at full rate
-gate_mirror       lists against a C model of the schedule on every entry, changes,
-                  steps, refusals, long windows, mixed classes, swap hold
-preempt_tracker   every decision kind, fragment-count wrap, gates during a
-                  preemption, port reset between fragments
-event_builder     event times, kinds and payload, mid-frame decisions
-trig_in           edges on the four inputs against the stated resolution
-event_lane        order, two releases per source, late events, tokens, LATCOMP
-trigger_seq       every trig_out edge to the cycle, windows, timers, thresholds,
-                  late firings, one firing per arm
-frer              vector recovery against a C model, forwarding at every spacing,
-                  token order, count-only frame ends, snapshot
-frer_verdict      verdict stages alone: every verdict, outcome, lost count and
-                  row after a batch against the sequential C model, replicas in
-                  one and in consecutive batches, holes filled by the batch
-                  ahead, wraps, timeouts, commands between batches, reset
-stats             snapshot at a PTP time with five events a cycle, steps,
-                  consistent 64-bit reads
-lat_corr          pairing, timeouts, scrubber, refusals, histograms, snapshot
-================  ==============================================================
+====================  ==============================================================
+Unit                  What it checks
+====================  ==============================================================
+rx_port               delineation, code table, CRC and mCRC, errors, per-entry code
+                      errors, line events, timestamps, cuts ended by an idle or a
+                      ``/S/`` on every pair of lanes, starts received without data
+async_fifo            crossing under traffic, each reset alone, pointer clears
+time_base             PTP time, set, steps with the step lead, slew, 1PPS, servo
+bus_sync, ram         configuration crossing, RAM wrappers against their macros
+record_builder        records, drops, filter with comparators, analysis fields, the
+                      time left code over every exponent and at saturation,
+                      adoption at the take cycle, time replacement
+event_merger          record lane order, ties, steps, late items, D_rec
+capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER and
+                      STOPPED records, triggered stop, notice queue, staging markers
+                      with no record after them within the stated bound, a timer
+                      close held back by a full close table, dropped builder drop
+                      markers counted by their content
+dma                   descriptors, bursts, completions, errors, throughput
+regs                  every register, apply, unit windows, first cycle after reset
+hdr_parser            every header form from scapy cases, comparators at every
+                      anchor, signature, stream keys, fragments with express frames
+                      between, early class, adoption, moved TPIDs, R-TAG, PTP and
+                      IP EtherTypes and PTP ports
+stream_id             hashes, fill order, refusal, moves, four ports at full rate
+gate_mirror           lists against a C model of the schedule on every entry, changes,
+                      steps, refusals, long windows, mixed classes, swap hold
+preempt_tracker       every decision kind, fragment-count wrap, gates during a
+                      preemption, port reset between fragments
+event_builder         event times, kinds and payload, mid-frame decisions
+trig_in               edges on the four inputs against the stated resolution
+event_lane            order, two releases per source, late events, tokens, LATCOMP
+trigger_seq           every trig_out edge to the cycle, windows, timers, thresholds,
+                      late firings, one firing per arm
+frer                  vector recovery against a C model, forwarding at every spacing,
+                      token order, count-only frame ends, snapshot
+frer_verdict          verdict stages alone: every verdict, outcome, lost count and
+                      row after a batch against the sequential C model, replicas in
+                      one and in consecutive batches, holes filled by the batch
+                      ahead, wraps, timeouts, commands between batches, reset
+frer_verdict_global   the same testbench with GLOBAL_TMO written between batches,
+                      the model taking each batch with the value in force when it
+                      was presented
+stats                 snapshot at a PTP time with five events a cycle, steps,
+                      consistent 64-bit reads
+lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot
+====================  ==============================================================
 
 2.4 Formal proofs
 -----------------
