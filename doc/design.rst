@@ -1121,9 +1121,9 @@ V1 are checked with it.
 
 The timeout compares start from flops with their operands ready. Stage G
 forms the effective timeout of every slot's row (and of the command's row)
-while it takes the row, and V1 tests the argument of a command for zero when
-the command enters, so that the compares of the next batch find only a
-select between that argument and GLOBAL_TMO in front of the add. The state
+while it takes the row, and the effective argument of the command that is in
+V1 in the same cycle, which is the command of the batch ahead when the batch
+reaches V1. No zero test or select then lies in front of the add. The state
 row keeps its 249 bits. G forms the effective timeout of a row that it takes
 from V2's output like any other field, by choosing among the effective values
 of the row's TIMEOUT and the two command arguments with the same selects that
@@ -1131,12 +1131,13 @@ build the row, so no zero test follows V2's chain. The deadline itself
 (``LAST + T x 1,024``) is not formed in G, because G does not hold the frames'
 times, and a LAST forwarded from V2 would put a 64-bit add behind V2's chain.
 
-V1 runs the compares of the batch ahead again, because V2 runs that batch's
-chain again before the batch's own. G therefore forms each effective timeout
-twice, with GLOBAL_TMO of its own cycle and with that of the cycle before,
-and V1 takes the second for the positions of the batch ahead. A write of
-GLOBAL_TMO then applies to the batches that pass G from the next cycle on,
-and never judges one frame with two values.
+Every effective timeout of a batch is formed with GLOBAL_TMO of the batch's
+G cycle. V1 runs the compares of the batch ahead again, because V2 runs that
+batch's chain again before the batch's own. G therefore forms each row's
+effective timeout twice, with GLOBAL_TMO of its own cycle and with that of
+the cycle before, and V1 takes the second for the positions of the batch
+ahead. A write of GLOBAL_TMO then applies to the batches that pass G from the
+next cycle on, and never judges one frame with two values.
 
 V1 forms its pair terms for every pair whatever the handles and uses them only
 where the handles match. A batch holds at most five slots and the batch ahead

@@ -337,8 +337,8 @@ alone, and the rest of the plan is not built.
    * - FR-14
      - V1's 64-bit timeout compares and V2's forward into stage G are long paths that the risk list does not name
      - minor
-     - Each timeout compare sums three operands and forms only the carry out. Stage G forms the effective timeout of every row, and V1 tests a command's argument for zero when the command enters, so no zero test or wide select lies in front of the add. The state row keeps its width. The V2 chain with G's forward mux and the V1 compares are the first paths checked in synthesis
-     - Partly. The verdict stages were synthesized alone outside the make targets. A V1 timeout compare was the latest path, meeting or missing the clock by a few tens of picoseconds from run to run, also with a stand-in for G's forward mux on V2's rows. With the effective timeouts formed ahead, the estimate meets the clock by 30 ps and the latest path is still a V1 compare, behind the select of the command's argument. Forming that select a cycle earlier as well moved the latest path into V2, at 10 ps to spare. V2 with G's forward mux is therefore the first path to time once G is built
+     - Each timeout compare sums three operands and forms only the carry out. Stage G forms the effective timeout of every row and the effective argument of the command of the batch ahead, so no zero test or select lies in front of the add. The state row keeps its width. The V2 chain with G's forward mux and the V1 compares are the first paths checked in synthesis
+     - Partly. The verdict stages were synthesized alone outside the make targets. A V1 timeout compare was the latest path, meeting or missing the clock by a few tens of picoseconds from run to run, also with a stand-in for G's forward mux on V2's rows. With the effective timeouts of the rows formed in G, the estimate met the clock by 30 ps, the latest path still a V1 compare behind the select of the command's argument. With that argument formed in G as well, the latest path is in V2's chain and row build (6 ps to spare), and no V1 compare is the latest. V2 with G's forward mux is therefore the first path to time once G is built
    * - FR-15
      - The documents disagree on when a late analyzed frame end is presented, and on the latency budget
      - minor

@@ -24,7 +24,7 @@ module isl_frer_terms (
     input wire [   `ISL_FRER_ST_W-1:0] s_cmd_row,
     input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
     input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
-    input wire [  `ISL_FRER_TMO_W-1:0] global_tmo,
+    input wire [  `ISL_FRER_TMO_W-1:0] s_tmo_cmd_ahead,
 
     // Terms for stage V2
     output reg [                                    `ISL_FRER_VD_POS-1:0] m_valid,
@@ -218,12 +218,11 @@ module isl_frer_terms (
   wire [ P*P*FW-1:0] offset;
   wire [ P*P*FW-1:0] offset_row;
 
-  // The command's argument is tested for zero when it enters, so that the
-  // timeout compares of the next batch see only a select in front of the add.
-  reg                arg_set_reg;
   wire [     TW-1:0] arg_ahead = m_valid[CO] ? m_arg_own : {TW{1'b0}};
-  wire [     TW-1:0] tmo_ahead = arg_set_reg ? m_arg_own : global_tmo;
-  wire               tmo_ahead_on = arg_set_reg || (global_tmo != 0);
+
+  // Effective argument of the command of the batch ahead, formed in stage G
+  wire [     TW-1:0] tmo_ahead = s_tmo_cmd_ahead;
+  wire               tmo_ahead_on = (s_tmo_cmd_ahead != 0);
 
   generate
     for (y = 0; y < P; y = y + 1) begin : g_pos
@@ -381,13 +380,11 @@ module isl_frer_terms (
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_valid     <= {P{1'b0}};
-      m_frame     <= {P{1'b0}};
-      arg_set_reg <= 1'b0;
+      m_valid <= {P{1'b0}};
+      m_frame <= {P{1'b0}};
     end else begin
-      m_valid     <= pos_valid;
-      m_frame     <= pos_frame;
-      arg_set_reg <= s_cmd_valid && (s_cmd_arg != 0);
+      m_valid <= pos_valid;
+      m_frame <= pos_frame;
     end
   end
 

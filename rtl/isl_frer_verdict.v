@@ -24,7 +24,7 @@ module isl_frer_verdict (
     input wire [   `ISL_FRER_ST_W-1:0] s_cmd_row,
     input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
     input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
-    input wire [  `ISL_FRER_TMO_W-1:0] global_tmo,
+    input wire [  `ISL_FRER_TMO_W-1:0] s_tmo_cmd_ahead,
 
     // Verdicts and outcomes of the frames, one cycle after V2
     output reg [          5-1:0] m_vd_valid,
@@ -106,7 +106,7 @@ module isl_frer_verdict (
       .s_cmd_row       (s_cmd_row),
       .s_cmd_tmo       (s_cmd_tmo),
       .s_cmd_tmo_before(s_cmd_tmo_before),
-      .global_tmo      (global_tmo),
+      .s_tmo_cmd_ahead (s_tmo_cmd_ahead),
       .m_valid         (valid),
       .m_frame         (frame),
       .m_code          (code),

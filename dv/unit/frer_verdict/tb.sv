@@ -65,6 +65,8 @@ module tb;
   logic [           TW-1:0] s_cmd_tmo_before;
   logic [           TW-1:0] global_tmo;
   logic [           TW-1:0] global_before;
+  logic [           TW-1:0] s_tmo_cmd_ahead;
+  int unsigned              arg_ahead;
   logic [        SLOTS-1:0] m_vd_valid;
   logic [     SLOTS*FK-1:0] m_vd_kinds;
   logic [        SLOTS-1:0] m_passed;
@@ -91,7 +93,7 @@ module tb;
       .s_cmd_row   (s_cmd_row),
       .s_cmd_tmo   (s_cmd_tmo),
       .s_cmd_tmo_before(s_cmd_tmo_before),
-      .global_tmo  (global_tmo),
+      .s_tmo_cmd_ahead(s_tmo_cmd_ahead),
       .m_vd_valid  (m_vd_valid),
       .m_vd_kinds  (m_vd_kinds),
       .m_passed    (m_passed),
@@ -382,9 +384,15 @@ module tb;
     s_cmd_row = '0;
     s_cmd_tmo = '0;
     s_cmd_tmo_before = '0;
-    if (!present) return;
+    s_tmo_cmd_ahead = '0;
+    if (!present) begin
+      arg_ahead = 0;
+      return;
+    end
     global_before = global_tmo;
     global_tmo = b.global;
+    s_tmo_cmd_ahead = (arg_ahead != 0) ? arg_ahead : global_tmo;
+    arg_ahead = b.cmd ? b.cmd_arg : 0;
     for (int j = 0; j < b.count; j++) begin
       s_valid[j] = 1'b1;
       s_handle[j*AW+:AW] = b.handle[j][AW-1:0];
