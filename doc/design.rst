@@ -928,7 +928,12 @@ FRER verdicts to sequencers             FRER verdict register                cha
 
 The sequencers' watermark compare (``isl_trg_diff``) reads the sequencers'
 own input register, so the path from the FRER event queue that missed the
-2,560 ps period no longer exists.
+2,560 ps period no longer exists. That alone does not meet the clock: a
+synthesis estimate of the whole design with the FRER output behind one flop,
+which stands for the input register, still missed 2,560 ps by 212 ps inside
+the sequencers, from ``c_time_reg`` through the cross differences of
+``isl_trg_diff`` to ``c_cross_reg``. That stage must be split as well, and
+the plan does not yet say where the split goes or what it costs in latency.
 
 8.2 Cycles of one batch
 -----------------------

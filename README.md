@@ -149,7 +149,10 @@ measured each.
   (`test-anl-frer-trig`). Every other event class is decided within 88.5 ns.
   The microarchitecture gives a FRER analyzer beside the event lane that
   removes this wait. Only its verdict stages are built, and they are tested
-  alone (`test-unit-frer_verdict`) but are not yet part of the block.
+  alone (`test-unit-frer_verdict`, `test-unit-frer_verdict_global`) but are
+  not yet part of the block. Synthesized alone they meet 2,560 ps by 6 ps in
+  the estimate, with the latest path in V2, to which stage G's forward mux is
+  still to be added.
 - Two of the four mutant rows drawn in the FRER verdict stages (68 and 69)
   survive `test-unit-frer_verdict`. Each changes only bits that no path reads
   (the row offsets of command positions, and a loop pass past the last
