@@ -11,9 +11,9 @@ specifications of the analysis units, before their results were joined at the
 top level. The changed FRER and event-lane plan, which moves the FRER verdicts
 beside the event lane, was reviewed before it was built. Each finding below is
 a case that failed on the plan, with its severity, the fix or the reason for
-none, and the test or run that covers it. A test named ``unit/X`` is ``make test-unit-X``, ``integ/X`` is
-``make test-integ-X``, ``top/X`` is ``make test-top-X`` and ``trig/X`` is
-``make test-trig-X``.
+none, and the test or run that covers it. A test named ``unit/X`` is ``make
+test-unit-X``, ``integ/X`` is ``make test-integ-X``, ``top/X`` is ``make
+test-top-X`` and ``trig/X`` is ``make test-trig-X``.
 
 The following table lists the findings of the first review.
 
