@@ -154,10 +154,18 @@ measured each.
   the estimate, with the latest path in V2, to which stage G's forward mux is
   still to be added.
 - Two of the four mutant rows drawn in the FRER verdict stages (68 and 69)
-  survive `test-unit-frer_verdict`. Each changes only bits that no path reads
-  (the row offsets of command positions, and a loop pass past the last
-  position), but neither is proved equivalent yet. They are not among the rows
-  that `make mutants` runs.
+  survive `test-unit-frer_verdict`, and neither is proved equivalent. Row 68
+  sets row offsets of the command positions, which only a row builder reads,
+  behind the passed bit of a command position, which is always zero. An eqy
+  run over the flattened verdict stages did not finish: eqy's own partitions
+  number about 50,000, and as one partition the problem ran out of memory.
+  Row 69 adds a loop pass past the last position, whose reads lie outside
+  their vectors. An eqy run on the chain stage alone, read by the
+  SystemVerilog reader with undefined values tied to zero, found no
+  difference at its first step but had not finished its induction step after
+  30 minutes, and with the Verilog reader it finds a difference. Neither row
+  has a job in `dv/mutants/equiv.csv`, neither is among the rows that
+  `make mutants` runs, and neither is waived.
 - The TRIGGER record converts its fire time with the epoch in force at its
   place in the ring, so a step between event and firing offsets it.
 - A record builder's drop marker that was placed in staging and is then lost
