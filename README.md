@@ -150,9 +150,9 @@ measured each.
   The microarchitecture gives a FRER analyzer beside the event lane that
   removes this wait. Only its verdict stages are built, and they are tested
   alone (`test-unit-frer_verdict`, `test-unit-frer_verdict_global`) but are
-  not yet part of the block. Synthesized alone they meet 2,560 ps by 6 ps in
-  the estimate, with the latest path in V2, to which stage G's forward mux is
-  still to be added.
+  not yet part of the block. Synthesized alone, outside the make targets,
+  they meet 2,560 ps by 6 ps in the estimate, with the latest path in V2, to
+  which stage G's forward mux is still to be added.
 - Two of the four mutant rows drawn in the FRER verdict stages (68 and 69)
   survive `test-unit-frer_verdict`, and neither is proved equivalent. Row 68
   sets row offsets of the command positions, which only a row builder reads,
