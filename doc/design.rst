@@ -922,3 +922,482 @@ The register bus acknowledges every access in the window in the cycle after it i
 presented, except a read of HIST_DATA, which is acknowledged when the bin has
 been read. Every offset acknowledges, and an offset without a register reads 0.
 
+
+8 Event Path After the Lane
+===========================
+
+8.1 Design
+----------
+
+This chapter is the plan for a FRER analyzer beside the event lane, which
+removes the FRER event queue from the event path. Only its verdict stages V1,
+V2, C1 and C2 are built (``isl_frer_verdict`` with ``isl_frer_terms``,
+``isl_frer_chain``, ``isl_frer_rowbuild`` and ``isl_frer_loss``), and they are
+tested alone. The row table, stage G, the lane interface, the counter memory
+pipeline and the sequencers' verdict join are not built. The block therefore
+still contains the FRER analyzer with its event queue, as chapter 7 and the
+specification describe it, and every figure of this chapter is a figure of
+the plan. Section 8.12 lists the planned ports and 8.13 the changes that the
+plan makes to the specification.
+
+In the plan, the event lane's output register feeds the trigger sequencers, the statistics
+unit and the latency correlator directly. ``isl_frer`` no longer lies in the
+event path and holds no events. It reads the state of every stream that an
+analyzed frame end will need while the frame end still waits in the lane,
+decides the verdicts of a whole lane batch in two cycles after the batch is
+presented, and hands the sequencers a verdict bus one cycle after their own
+input register has taken the batch. Counters are updated later, in lane order,
+by a separate pipeline on a separate memory.
+
+The lane, FRER and the sequencers meet only at flops. The following table
+lists the paths between the units and the flop that drives each one.
+
+======================================  ===================================  ======================
+Path                                    Driven by                            Used in the same cycle
+======================================  ===================================  ======================
+lane batch to sequencers, stats, corr.  lane output register                 input register only
+lane batch to FRER stage V1             lane output register                 verdict logic
+lane arrivals and releases to FRER      lane arrival and release registers   side array, row fetch
+FRER row-ready bits to lane             FRER ``row_ok`` flops                release select
+parser result to FRER hints             parser ``ph`` result register        hint register only
+stream table responses to FRER hints    stream table response register       hint register only
+FRER verdicts to sequencers             FRER verdict register                chain stage select
+======================================  ===================================  ======================
+
+The sequencers' watermark compare (``isl_trg_diff``) reads the sequencers'
+own input register, so the path from the FRER event queue that missed the
+2,560 ps period no longer exists. That alone does not meet the clock: a
+synthesis estimate of the whole design with the FRER output behind one flop,
+which stands for the input register, still missed 2,560 ps by 212 ps inside
+the sequencers, from ``c_time_reg`` through the cross differences of
+``isl_trg_diff`` to ``c_cross_reg``. That stage must be split as well, and
+the plan does not yet say where the split goes or what it costs in latency.
+
+8.2 Cycles of one batch
+-----------------------
+
+Cycle ``d`` is the lane's release cycle of a batch and ``p = d + 2`` the cycle
+in which the lane presents it. The following table gives the work of every
+unit per cycle.
+
+=======  ==========================  ==============================  ===========================
+Cycle    Event lane                  FRER                            Trigger sequencers
+=======  ==========================  ==============================  ===========================
+``d``    release select, release     --                              --
+         positions registered
+``d+1``  gather of the batch         G: row index of every released  --
+                                     analyzed frame end from the
+                                     side array, row fetched from
+                                     the row table and registered
+``p``    batch in output register    V1: per-slot and per-pair       input register takes the
+                                     terms (8.5)                     batch and the token
+``p+1``  --                          V2: chain, verdicts, new rows   match stage, watermark
+                                     into the row table, verdict     compare
+                                     register
+``p+2``  --                          C1: lost-count masks            chain stage, joins the
+                                                                     verdict register
+``p+3``  --                          C2: popcounts, count requests   fire time
+``p+4``  --                          --                              decision cycle
+=======  ==========================  ==============================  ===========================
+
+Every event is decided in cycle ``p + 4``, the fourth cycle after the lane
+presents it, and FRER adds no cycle of its own. The verdict register holds, for every slot of the batch, the four bits of
+``ISL_EV_FRER`` and a valid bit. The chain stage uses the verdict bits where
+the event field would have been used, so a stage of CLASS FRER matches when
+``(verdict & MASK[3:0]) != 0`` and its port and class conditions, registered
+in the match stage, hold.
+
+8.3 Prefetch hints and the row table
+------------------------------------
+
+The row table is 32 entries of flops. Each entry holds a stream handle, the
+state row (``ISL_FRER_ST_*``, 249 bits), a dirty bit, a ready bit and a hint
+deadline. It is the newest copy of the state of every stream it holds. A row is
+looked for first in the table, then in the state write-back buffer, then in the
+memory.
+
+Every port gives two hints per frame. The first is the stream table's response
+with a hit (``s_sid_*``), which comes no later than cycle 12 after the END
+entry. The second is the parser result at ``ISL_ANL_LAT`` after the END entry
+when ``ph_valid``, ``ISL_PH_HIT`` and ``ISL_CKEY_RTAG`` are set. It renews the
+entry, or fetches the row again when the entry was given up, which happens
+after a long frame whose key completed early. Neither hint knows the frame-end
+bit or the FCS check, so some hints are wasted, which costs only a read.
+
+The hints (up to eight) and the lane arrivals of analyzed frame ends (up to
+four, each with its handle) are registered, and in the next cycle all of them
+are looked up in one step, against the table and against each other. One
+handle gets one entry, however many hints and arrivals of that cycle carry it.
+A handle that misses takes a free entry if there is one, else the least
+recently used unpinned entry, clean entries first. Every entry that a hint, an
+arrival, stage G or the command hits in that cycle counts as pinned before the
+victims are chosen. A dirty victim is taken only while the state write-back
+buffer has a free place for it after the evictions of higher priority in the
+same cycle. A hint that finds no entry it may take is dropped, and an arrival
+that finds none is handled as 8.4 gives.
+
+A new entry takes its row from the state write-back buffer when the buffer
+holds the handle, which removes it from the buffer, and otherwise queues a
+read. The read queue holds the entry index and the handle of every read.
+Arrival reads go first, then hint reads in port order, then the command's
+fetch. A read whose queue is empty is issued in its lookup cycle, and a read
+always goes ahead of a buffer drain. Read data reach the table two cycles
+after issue and are written only into an entry that still holds that handle
+and waits for the read. Any other read data are discarded. A row never waits
+in the buffer while its stream is in the table, so no write can overtake a
+read of it.
+
+An entry is pinned while its ready bit is clear (its read is queued or in
+flight), until eight cycles after its last hint, while a lane queue entry
+refers to it, and while a frame end or command of its stream is in stages G
+to C2. Pinned entries are never victims, so read data always find the entry
+that asked for them.
+
+8.4 Lane interface
+------------------
+
+The lane registers, for every source, the queue index, the handle
+(``ISL_PH_HANDLE``) and the ``need_row`` bit of the event it accepts
+(``m_arr_*``), and for every output slot the source and queue index of the
+event it releases (``m_rel_*``). FRER keeps a side array of 160 entries (five
+sources of 32) that mirrors the lane queues. For every event it holds the
+index of the row-table entry and a code: analyzed with a row, not analyzed,
+skipped (arrived during the walk) or overflow (no entry). Stage G decides from
+the code, not from the event fields, whether a slot is analyzed or counted in
+SKIPPED or OVERFLOW.
+
+The lane marks an arriving event ``need_row`` when it is an analyzed frame end
+(section 20.2.1 of the specification). In the cycle after it sees the arrival,
+FRER looks the handle up (8.3) and sets the ``row_ok`` flop of that lane entry
+when the row is in the table or its read issues in that cycle, and otherwise
+in the cycle in which the read issues. It also sets ``row_ok`` at once when the
+lookup gives the code overflow, and for every arrival while the walk runs, so
+that no frame end waits for a row that will not come. When one lane queue
+entry is released and refilled in the same cycle, FRER sees the release and
+the arrival together, and the set for the arrival wins over the clear for the
+release.
+
+A release candidate with ``need_row`` set is held while its ``row_ok`` is clear
+or while it arrived less than two cycles before, and no event with a higher key
+leaves in that cycle. The lane keeps an age bit per queue entry for the second
+condition, so the ``row_ok`` that a refilled entry's previous event left is
+never taken for the new one. An analyzed frame end therefore leaves no earlier
+than two cycles after its arrival, and its row is in the table no later than
+cycle ``d + 1``.
+
+The hint precedes the frame end's arrival. At LATCOMP 0 the stream table's
+response to a 64-octet frame's lookup comes in a cycle ``r`` at most 56.82 ns
+after its deciding octet, one cycle ahead of the parser result (59.38 ns, the
+budget of the specification without the two cycles of backlog). The frame end
+is first due in the cycle ``c`` whose ``core_time`` is 68 ns after the octet,
+so ``c`` is at least ``r + 5``. Four hints of cycle ``r`` are looked up in
+``r + 1`` and issue their reads in ``r + 1`` to ``r + 4``. The fourth
+``row_ok`` is seen in ``r + 5``, and the frame end can first leave in
+``c + 1``, at least ``r + 6``. The one cycle of slack takes one arrival read
+ahead of the hints. A command fetch never takes it, because it comes last.
+
+8.5 Verdict stages
+------------------
+
+Slot ``j`` of a batch is decided as though the frame ends and commands before
+it in lane order were applied one by one to the row taken in stage G. The
+predecessors that G's row does not yet hold are the earlier slots of the same
+batch and the slots of the batch one cycle ahead, which is in V2 while this
+batch is in V1. With the command slot that makes up to ten predecessors. Every
+older batch has written its rows into the table at the end of its V2 cycle,
+and G takes a row that V2 writes in the same cycle from V2's output.
+
+A base ``b`` is ``R`` or the sequence number of a predecessor of the same
+handle, the value that ``R`` can hold when the slot is reached. An origin
+``o`` is ``R``, or the sequence number of a predecessor that the chain may
+take by take-any. Stage V1 computes, from the row ``(R, HISTORY, FILL,
+TAKE_ANY, LAST, TIMEOUT)``, the slot's sequence number ``s`` and time ``t``
+and its predecessors, the following terms.
+
+* ``s - b`` modulo 2^16, as a signed number, for every base, and ``s = s_i``
+  for every predecessor ``i``.
+* The HISTORY bit of ``s`` within the window of ``R``.
+* For every base, the lost-any term. It is the OR of the clear HISTORY bits
+  at the sequence numbers ``q`` from ``b - 127`` to ``s - 128`` that lie in
+  the window of ``R`` below FILL, with the positions of every predecessor
+  masked. A masked number is always received while the origin is ``R``: a
+  predecessor that did not pass was a duplicate of a received number, or
+  rogue and outside the range. So the mask needs no correction for
+  predecessors that did not pass.
+* For every base and origin, the length of the range from
+  ``max(o + 1, b - 127)`` to ``s - 128``, which is
+  ``min(s - o - 128, s - b)`` when positive, and for every predecessor whether
+  its sequence number lies in the range. A number in this range lies beyond
+  the window of ``o`` and counts as received only when a passed predecessor
+  carries it.
+* The timeout compares ``t >= LAST + T x 1,024`` and ``t >= t_i + T x 1,024``
+  for every predecessor, where ``T`` is the row's effective timeout (TIMEOUT,
+  or GLOBAL_TMO for 0), which stage G forms. When the batch ahead holds a
+  SET_TIMEOUT of the handle, the same compares are also formed with its
+  argument (or GLOBAL_TMO for 0). Each compare sums three operands and forms
+  only the carry out, so no 64-bit difference is built.
+
+Stage V2 runs the narrow chain in slot order over the batch ahead and then the
+batch. After each predecessor it carries the base, the origin, FILL, TAKE_ANY,
+the last passed time, TIMEOUT and whether the predecessor passed. A frame
+taken by take-any, after a reset by the timeout or after a CLEAR, becomes the
+origin. For each slot V2 selects the terms of its base and origin and gives
+the case of section 20.3.3. A frame that advances the window counts a loss
+when one of the following holds.
+
+* The origin is ``R`` and the lost-any term of its base is set.
+* The range beyond the origin is longer than the number of passed
+  predecessors since the origin that lie in it.
+
+Once the origin has moved to a predecessor, G's HISTORY is not used, because
+the numbers behind the origin lie at or above FILL and are never lost. A
+SET_TIMEOUT in the chain switches the later slots to the compares with its
+argument. V2 then builds the row after the batch for every handle it touched,
+shifting HISTORY once by the total advance, or starting it empty at a take-any
+frame, and setting the bits of the passed frames. It writes the rows into the
+table at the end of the cycle. The chain carries sequence numbers, FILL and
+select bits, and selects times without arithmetic, so its serial part is
+narrow. The row build after it is one 128-bit shift. V2, together with G's
+forward mux that takes V2's rows in the same cycle, is the longest path of
+the unit and is the first to be checked in synthesis. The timeout compares of
+V1 are checked with it.
+
+The timeout compares start from flops with their operands ready. Stage G
+forms the effective timeout of every slot's row (and of the command's row)
+while it takes the row, and the effective argument of the command that is in
+V1 in the same cycle, which is the command of the batch ahead when the batch
+reaches V1. No zero test or select then lies in front of the add. The state
+row keeps its 249 bits. G forms the effective timeout of a row that it takes
+from V2's output like any other field, by choosing among the effective values
+of the row's TIMEOUT and the two command arguments with the same selects that
+build the row, so no zero test follows V2's chain. The deadline itself
+(``LAST + T x 1,024``) is not formed in G, because G does not hold the frames'
+times, and a LAST forwarded from V2 would put a 64-bit add behind V2's chain.
+
+Every effective timeout of a batch is formed with GLOBAL_TMO of the batch's
+G cycle. V1 runs the compares of the batch ahead again, because V2 runs that
+batch's chain again before the batch's own. G therefore forms each row's
+effective timeout twice, with GLOBAL_TMO of its own cycle and with that of
+the cycle before, and V1 takes the second for the positions of the batch
+ahead. A write of GLOBAL_TMO then applies to the batches that pass G from the
+next cycle on, and never judges one frame with two values.
+
+V1 forms its pair terms for every pair whatever the handles and uses them only
+where the handles match. A batch holds at most five slots and the batch ahead
+five frame ends and a command, so V1 forms 10 pair terms within the batch and
+25 against the frame ends of the batch ahead. A command slot has no sequence
+number and forms no pair term. Every modular compare of the chain is done on
+the 16-bit difference, so a window that straddles the wrap of the sequence
+number needs no special case.
+
+8.6 Counter pipeline
+--------------------
+
+Stage C1 builds, for every analyzed slot, the mask of the sequence numbers
+that leave the window at that slot and were never received, from G's row, the
+base and origin that V2 chose and the sequence numbers of the passed
+predecessors. It uses the same three conditions as the verdict, so the count is
+not 0 exactly when LOST is set. C2 counts the mask, giving LOST for that slot.
+C2 places one count request per counted frame end, in slot order, into the
+32-entry request queue together with the commands of section 8.7. The room
+that V2 checks for a batch is the free space of the queue less the requests
+still in C1 and C2 (up to twelve), because those land first. Requests are issued one per cycle into the counter
+memory's pipeline, which reads the counter row, adds the counts, takes the
+snapshot copy when the key requires it, and writes the row back through an
+eight-row buffer. It forwards a counter row from the youngest earlier update
+of the same stream, as the present pipeline does (section 20.4.2 of the
+specification). The counter memory is single-port and has its own
+address and enable.
+
+8.7 Commands
+------------
+
+A command that software writes into CMD is accepted into a command register
+and first fetches its row like a hint. It enters V1 as a sixth slot behind the
+batch of the first cycle after its row is ready, with no lane batch when the
+lane presents none, and is a predecessor of the next batch like any slot. CLEAR acts in the chain as a reset of the row, and
+SET_TIMEOUT as a change of TIMEOUT, for every later slot. READ takes the state
+from V2's row after the batch. Every command then passes C1 and C2 as a count
+request behind the batch's frame ends, where CLEAR clears the counters and
+READ takes them. STATUS.DONE is set when the counter part is final.
+
+8.8 What is in flight
+---------------------
+
+The following table lists where the state of one stream can be at the start
+of a cycle, newest first, and which reader takes it from there.
+
+========================  =========================================  ===================
+Place                     Written                                    Taken by
+========================  =========================================  ===================
+V2 output                 end of the batch's V2 cycle                G (forwarded),
+                                                                     V1 pair terms
+row table                 V2, read data, hint allocation             G, V1
+state write-back buffer   freed dirty rows                           read data merge
+state memory              buffer drain in cycles with no read        read data
+========================  =========================================  ===================
+
+The state memory is single-port. A read is issued in every cycle in which one
+is queued, and the buffer drains its oldest row in the other cycles. A victim
+enters the buffer only when it has a free place (8.3), so the buffer never
+overflows and a read never waits for it.
+
+8.9 Reset
+---------
+
+A core reset empties the row table, the side array, the read queue, stages G to
+C2, the request queue, both write-back buffers and the command register, and
+clears ``row_ok``. Updates in flight are lost, and the walk writes a cleared
+row to every stream of both memories. While the walk runs, hints are ignored,
+and every arrival gets the code skipped with its ``row_ok`` set at once, so the
+lane holds nothing. A frame end that arrived during the walk is given a zero
+verdict and counted in SKIPPED however late it is released, and one that
+arrives after the walk is handled normally. No signal other than ``row_ok``
+passes from FRER to the lane.
+
+8.10 Cases
+----------
+
+The following table works cases through the stages. Cycles are numbered from
+the release ``d`` of the first batch involved.
+
+=========================================  ========================================================
+Case                                       Outcome
+=========================================  ========================================================
+replicas A (port 0) and A' (port 1) of     both in one batch, slots 0 and 1. One hint entry
+one stream, ``s`` = 9, ``R`` = 8, in one   serves both. V1 of A': ``s - s_A = 0``. V2: A
+cycle                                      advances by 1 and passes, A' is a duplicate. Both
+                                           verdicts in ``d + 4``, row with ``R`` = 9 in the
+                                           table at the end of ``d + 3``
+A released in ``d``, A' in ``d + 1``       A' is in V1 while A is in V2. A is a predecessor of
+                                           A' through the batch ahead, so A' is a duplicate
+                                           with no wait
+CLEAR accepted while A is in V2            CLEAR enters V1 behind the next batch. A's row
+                                           reaches the table first, CLEAR resets it, a later
+                                           frame end is taken by take-any
+``R`` = 0xFFFE, HISTORY bits 0 to 3,       ``s - R`` = 5. Positions 123 to 127 (0xFF83 down
+``s`` = 0x0003                             to 0xFF7F) leave, LOST counts those below FILL, the
+                                           new row has ``R`` = 3 and bit 5 set for 0xFFFE
+``R`` = 100, FILL 128, HISTORY full but    90 is out of order and passes. 218 advances by 118,
+bit 10 (90). Batch N holds 90 (port 0),    and 0xFFE5 to 90 leave. 90 is masked in the
+batch N+1 holds 218 (port 1)               lost-any term and carried by a passed predecessor,
+                                           so 218 has a zero verdict and LOST + 0
+``R`` = 100, FILL 128, HISTORY full.       200 advances with nothing lost, 173 and 174 are out
+Batch N holds 200, 173, 174 (ports 0,      of order. 300 leaves 101 to 172 unreceived: LOST,
+0, 1), batch N+1 holds 300 and 302         LOST + 72. For 302 the base is 300 and the range is
+(ports 0, 1)                               173 to 174, both carried by passed predecessors, so
+                                           its verdict is zero
+core reset with rows in V2 and the         stages, table, queues and buffers emptied. The walk
+buffer                                     clears both memories. No row is written late
+token with a batch holding an analyzed     token and batch are taken by the sequencers' input
+frame end                                  register together, and the verdict joins them in the
+                                           chain stage, so a window is judged as without FRER
+window of ``r + T`` ending 2 ns after an   the event, the token and the verdict are judged in
+event whose FRER verdict completes the     one chain cycle in slot order, so the event is seen
+stage                                      inside the window and the token after it
+=========================================  ========================================================
+
+8.11 Latency budget
+-------------------
+
+The following table compares the decision latency of this design, hop by hop,
+with the 34 cycles (87.04 ns) allocated to the block, at LATCOMP 0 and with no
+lane wait. The design's cycles are those of section 18.5.1 of the
+specification up to the lane, and those of 8.2 after it.
+
+=============================================  ==========  ====================
+Hop                                            Allocated   This design
+=============================================  ==========  ====================
+receiver, pins to FIFO write                   6 receive   6 receive
+receive FIFO                                   4           3
+entry to event (parser to event builder)       8           13, and 2 of backlog
+event lane, quantization and output            8           4
+FRER                                           5           0
+trigger sequencer                              3           4
+octet to end of entry, port time, lag margin   --          6.56 ns
+total                                          87.04 ns    88.48 ns
+=============================================  ==========  ====================
+
+The design exceeds the allocation by 1.44 ns, because the path from the entry
+to its event takes 13 cycles and not 8. The 100 ns default delay is still met
+with 11.52 ns to spare without a lane wait and 8.96 ns with a wait of one
+cycle. Recovering the allocation needs a shorter path from the entry to the
+event, which this design does not change.
+
+8.12 Planned ports and memories
+-------------------------------
+
+The following table lists the ports that ``isl_frer`` will have in the plan.
+``S`` is 5, the number of event slots. The register bus, ``clk``, ``rst_n``
+and ``core_time`` stay as in section 7.9, and the event and token ports of
+that section go away.
+
+=================  =========  ===============  ==================================================
+Port               Direction  Width            Description
+=================  =========  ===============  ==================================================
+``s_sid_valid``    in         4                stream table response of port p
+``s_sid_hit``      in         4                the response found a key
+``s_sid_handle``   in         4 x 12           handle of the response
+``s_ph_valid``     in         4                parser result of port p, ``ph_valid``
+``s_ph_data``      in         4 x 152          parser result of port p, ``ph_data``
+``s_arr_valid``    in         5                lane accepted an event from source k
+``s_arr_index``    in         5 x 5            queue index of that event
+``s_arr_row``      in         5                the event is an analyzed frame end
+``s_arr_handle``   in         5 x 12           ``ISL_PH_HANDLE`` of that event
+``s_rel_valid``    in         S                lane released an event into slot k
+``s_rel_source``   in         S x 3            source of slot k
+``s_rel_index``    in         S x 5            queue index of slot k
+``m_row_ok``       out        5 x 32           row read issued for the lane entry
+``s_ev_valid``     in         S                lane batch, slot k valid
+``s_ev_data``      in         S x 480          lane batch, event of slot k
+``m_vd_valid``     out        S                verdict of slot k, two cycles after the batch
+``m_vd_kinds``     out        S x 4            verdict bits of slot k
+``snap_valid``     in         1                snapshot key pulse
+``snap_key``       in         64               snapshot key, monotonic ns
+=================  =========  ===============  ==================================================
+
+The arrival and release ports come from the lane's registers of cycle ``b``
+and ``d`` and are seen one cycle later. The stream table responses are those
+that the ports' parsers receive, taken in the same cycle. Every output is a
+flop. The unit will never apply backpressure and will hold no events. The
+trigger sequencers gain ``s_vd_valid`` (5) and ``s_vd_kinds`` (5 x 4), which
+carry FRER's verdict register into their chain stage, and they register the
+lane's events and token at their input.
+
+The state and counter memories keep the sizes of section 7.10, but each gets
+its own address and enable. An analyzed frame end reads 249 state bits when
+its row enters the row table, and a changed row writes them when it leaves. A
+counted frame end reads and writes 1,088 counter bits. The row table (32 rows
+of 249 bits with handles), the side array (160 entries of 7 bits), the read
+queue (32 entries of an entry index and a handle), the request queue (32
+entries) and the two write-back buffers (8 state rows and 8 counter rows with
+their handles) are flops, because every row of the table and the buffers is
+compared in every cycle and the table is read for five slots at once.
+
+8.13 Changes to the specification
+---------------------------------
+
+The specification describes the block as built. The following table lists
+the sections that change when the plan is built, and how.
+
+===============  ==================================================================
+Section          Planned change
+===============  ==================================================================
+18.1, 18.4.5     the lane feeds the sequencers, the statistics unit and the latency
+                 correlator directly, and ``ISL_EV_FRER`` is 0 in every lane event
+18.4.2, 18.4.3   an analyzed frame end is held until FRER has issued its row read,
+                 and in the cycle after its arrival. A late one is presented in
+                 cycle ``b + 4`` or later
+18.5.2           decision at ``L_evt + LATCOMP + 2.56 x (8 + W)`` ns for every
+                 event class, FRER verdicts included (88.48 ns without a wait)
+18.6             12 cycles plus the wait to the packer, limit 103.5 ns
+19.2.1, 19.2.4   the FRER field is FRER's verdict for the slot, and the decision
+                 cycle is the fourth after the lane presents the event
+19.2.5, 19.2.6,  no late firing at DELAY 100 ns while LATCOMP stays at or below
+19.6.2           8.9 ns, and a notice five cycles after the lane presents the event
+20.1 to 20.4     verdicts beside the lane, row table, hints, counter pipeline
+20.5 PEAK        fields for the row table, the request queue and both write-back
+                 buffers in place of the event queue
+20.5 GLOBAL_TMO  a write applies to the analyzed frame ends that pass stage G
+                 from the cycle after the write
+===============  ==================================================================
