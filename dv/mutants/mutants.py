@@ -13,11 +13,15 @@ run:  applies each selected row to a copy of the tree and runs the row's
       test there. A row is killed when the test fails; a row whose copy does
       not build is reported as a build error, which is no kill.
 equiv: applies each row of equiv.csv to a copy of its module and proves the
-      copy equal to the original with eqy, with no constraint on the inputs.
+      copy equal to the original, with eqy and no constraint on the inputs,
+      or for a row that names a reset with a SymbiYosys miter that starts
+      both copies in one state, asserts the reset in the first cycle and
+      leaves every input free after it.
 """
 
 import argparse
 import csv
+import json
 import os
 import re
 import shutil
@@ -299,13 +303,16 @@ def equiv_row(row, spec, work_root):
         shutil.rmtree(folder)
     # Macro models are read as black boxes, so both sides meet them at their pins.
     models = [path for path in spec["files"].split() if path.startswith("dv/models/")]
-    files = [path for path in spec["files"].split() if path not in models]
+    models += [path[len("box:"):] for path in spec["files"].split() if path.startswith("box:")]
+    files = [path for path in spec["files"].split() if not path.startswith(("dv/models/", "box:"))]
     for side in ("gold", "gate"):
         for path in files:
             os.makedirs(os.path.dirname(os.path.join(folder, side, path)), exist_ok=True)
             shutil.copy(os.path.join(ROOT, path), os.path.join(folder, side, path))
     if row["file"] not in files or not apply_row(row, os.path.join(folder, "gate")):
         return row, "line-gone"
+    if spec["reset"] != "-":
+        return reset_row(row, spec, folder, files, models)
     config = os.path.join(folder, "m%s.eqy" % row["id"])
     # Nets left unmatched are proved inside the logic around them, which
     # carries the relation between them that the fault depends on. With
@@ -338,6 +345,272 @@ def equiv_row(row, spec, work_root):
     with open(os.path.join(folder, "eqy.log"), "w") as handle:
         handle.write(log)
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in log
+    return row, ("proved" if proved else "not-proved")
+
+
+RESET_SBY = """[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil reset_miter.il
+hierarchy -top reset_miter
+
+[files]
+reset_miter.il
+"""
+
+
+def tie_initial_state(path):
+    """Start the gate copy in the gold copy's initial state.
+
+    Every flop of the gate copy is read through a multiplexer that shows the
+    gold copy's flop of the same name in the first cycle, so both copies begin
+    from one arbitrary state, as the two versions of one chip would. Returns
+    the number of flops tied, or None where the netlist holds a memory or a
+    flop that has no partner.
+    """
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    if any(re.match(r"\s*cell \$mem", line) for line in lines):
+        return None
+    widths = {}
+    for line in lines:
+        match = re.match(r"\s*wire\s+(.*?)\s*([\\$]\S+)$", line)
+        if match:
+            words = match.group(1).split()
+            widths[match.group(2)] = int(words[words.index("width") + 1]) if "width" in words else 1
+    tied = []
+    in_flop = False
+    for index, line in enumerate(lines):
+        if re.match(r"\s*cell \$(dff|ff|dffe|sdff|sdffe|sdffce|adff|adffe|aldff|dffsr) ", line):
+            in_flop = True
+        elif in_flop and re.match(r"\s*end$", line):
+            in_flop = False
+        elif in_flop:
+            match = re.match(r"(\s*connect \\Q )(\S+)$", line)
+            if match and not match.group(2).startswith("\\gate."):
+                continue
+            if match:
+                name = match.group(2)[len("\\gate."):]
+                if widths.get("\\gold." + name) != widths.get("\\gate." + name):
+                    return None
+                lines[index] = "%s\\gate.%s$state" % (match.group(1), name)
+                tied.append(name)
+            elif re.match(r"\s*connect \\Q ", line):
+                return None
+    declared = []
+    added = []
+    for number, name in enumerate(tied):
+        width = widths["\\gate." + name]
+        declared.append("  wire width %d \\gate.%s$state" % (width, name))
+        added += [
+            "  cell $mux $tie$%d" % number,
+            "    parameter \\WIDTH %d" % width,
+            "    connect \\A \\gate.%s$state" % name,
+            "    connect \\B \\gold.%s" % name,
+            "    connect \\S \\first",
+            "    connect \\Y \\gate.%s" % name,
+            "  end",
+        ]
+    boxes = tie_black_boxes(lines, widths, declared, added)
+    if boxes is None:
+        return None
+    top = lines.index("module \\reset_miter")
+    last = lines.index("end", top)
+    lines[last:last] = added
+    lines[top + 1 : top + 1] = declared
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return len(tied)
+
+
+def tie_black_boxes(lines, widths, declared, added):
+    """Give the gate copy's black boxes the gold copy's outputs.
+
+    The outputs are equal only while the inputs are, so every input of each
+    pair of black boxes is asserted equal. The gold box's outputs are left
+    undriven, which the proof takes as free at every step. Returns the number of boxes tied,
+    or None where a box has no partner or a pin that is not a whole wire.
+    """
+    directions = {}
+    module = None
+    for line in lines:
+        match = re.match(r"module (\S+)$", line)
+        if match:
+            module = match.group(1)
+            directions[module] = {}
+        match = re.match(r"\s*wire\s+(.*?)\s*(\\\S+)$", line)
+        if module and match:
+            words = match.group(1).split()
+            for word in ("input", "output", "inout"):
+                if word in words:
+                    directions[module][match.group(2)] = word
+    cells = {}
+    current = None
+    for line in lines:
+        match = re.match(r"\s*cell (\\\S+) (\\\S+)$", line)
+        if match:
+            current = match.group(2)
+            cells[current] = {"type": match.group(1), "pins": {}}
+        elif current and re.match(r"\s*end$", line):
+            current = None
+        elif current:
+            match = re.match(r"\s*connect (\\\S+) (\S+)$", line)
+            if match:
+                cells[current]["pins"][match.group(1)] = match.group(2)
+            elif re.match(r"\s*connect ", line):
+                return None
+    count = 0
+    remove = set()
+    for name, cell in cells.items():
+        if not name.startswith("\\gate."):
+            continue
+        partner = cells.get("\\gold." + name[len("\\gate."):])
+        ports = directions.get(cell["type"])
+        if partner is None or ports is None:
+            return None
+        for pin, signal in cell["pins"].items():
+            other = partner["pins"].get(pin)
+            if other is None or (signal not in widths and pin != "\\clk"):
+                return None
+            if other == signal:
+                continue
+            width = widths[signal]
+            if ports.get(pin) == "output":
+                loose = "%s$%s" % (name, pin[1:])
+                declared.append("  wire width %d %s" % (width, loose))
+                for index, line in enumerate(lines):
+                    if line.strip() == "cell %s %s" % (cell["type"], name):
+                        break
+                while lines[index].strip() != "connect %s %s" % (pin, signal):
+                    index += 1
+                lines[index] = lines[index].replace(signal, loose)
+                added.append("  connect %s %s" % (signal, other))
+            else:
+                same = "$box_eq$%d" % len(added)
+                declared.append("  wire %s" % same)
+                added += [
+                    "  cell $eq %s$cell" % same,
+                    "    parameter \\A_SIGNED 0",
+                    "    parameter \\B_SIGNED 0",
+                    "    parameter \\A_WIDTH %d" % width,
+                    "    parameter \\B_WIDTH %d" % width,
+                    "    parameter \\Y_WIDTH 1",
+                    "    connect \\A %s" % signal,
+                    "    connect \\B %s" % other,
+                    "    connect \\Y %s" % same,
+                    "  end",
+                    "  cell $assert %s$check" % same,
+                    "    connect \\A %s" % same,
+                    "    connect \\EN 1'1",
+                    "  end",
+                ]
+        count += 1
+        remove.update((name, "\\gold." + name[len("\\gate."):]))
+
+    # The proof takes the boxes' outputs as free inputs, so the cells go.
+    kept = []
+    skipping = False
+    for line in lines:
+        match = re.match(r"\s*cell \S+ (\S+)$", line)
+        if match and match.group(1) in remove:
+            skipping = True
+        elif skipping and re.match(r"\s*end$", line):
+            skipping = False
+            continue
+        if not skipping:
+            kept.append(line)
+    lines[:] = kept
+    return count
+
+
+def module_ports(top, paths, include, models, folder):
+    """Return the top module's ports as (name, direction, width), in order."""
+    script = "".join("read_verilog -lib %s; " % path for path in models)
+    script += "read_verilog -sv -I%s %s; prep -top %s; write_json ports.json" % (include, " ".join(paths), top)
+    subprocess.run(["yosys", "-q", "-p", script], cwd=folder, check=True, capture_output=True)
+    with open(os.path.join(folder, "ports.json")) as handle:
+        ports = json.load(handle)["modules"][top]["ports"]
+    return [(name, port["direction"], len(port["bits"])) for name, port in ports.items()]
+
+
+def rename_modules(paths, suffix):
+    """Give every module defined in paths, and every use of it there, a suffix."""
+    texts = {path: open(path).read() for path in paths}
+    names = set()
+    for text in texts.values():
+        names.update(re.findall(r"^\s*module\s+(\w+)", text, re.M))
+    for path, text in texts.items():
+        for name in names:
+            text = re.sub(r"\b%s\b(?!\.)" % name, name + suffix, text)
+        with open(path, "w") as handle:
+            handle.write(text)
+
+
+def reset_harness(top, ports, reset):
+    """Miter of the two copies: reset in the first cycle, every input free after."""
+    name, level = reset.split("=")
+    lines = ["module reset_miter (", "    input wire clk"]
+    for port, direction, width in ports:
+        if direction == "input" and port != "clk":
+            lines[-1] += ","
+            lines.append("    input wire [%d:0] %s" % (width - 1, port))
+    lines += [");", "", "  reg first = 1'b1;", "", "  always @(posedge clk) first <= 1'b0;", ""]
+    lines.append("  always @* if (first) assume (%s == 1'b%s);" % (name, level))
+    lines.append("")
+    for port, direction, width in ports:
+        if direction == "output":
+            lines.append("  wire [%d:0] gold_%s, gate_%s;" % (width - 1, port, port))
+    for instance, module in (("gold", top), ("gate", top + "_gate")):
+        connections = []
+        for port, direction, _ in ports:
+            signal = "%s_%s" % (instance, port) if direction == "output" else port
+            connections.append("      .%s(%s)" % (port, signal))
+        lines += ["", "  %s %s (" % (module, instance), ",\n".join(connections), "  );"]
+    lines += ["", "  // Outputs after the reset cycle"]
+    for port, direction, _ in ports:
+        if direction == "output":
+            lines.append("  always @* if (!first) assert (gold_%s == gate_%s);" % (port, port))
+    lines += ["", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def reset_row(row, spec, folder, files, models):
+    """Prove the two copies equal from a common reset, every input free after it."""
+    include = os.path.join(ROOT, "rtl", "include")
+    gold = [os.path.join(folder, "gold", path) for path in files]
+    gate = [os.path.join(folder, "gate", path) for path in files]
+    model_paths = [os.path.join(ROOT, path) for path in models]
+    rename_modules(gate, "_gate")
+    ports = module_ports(spec["top"], gold, include, model_paths, folder)
+    with open(os.path.join(folder, "reset_miter.sv"), "w") as handle:
+        handle.write(reset_harness(spec["top"], ports, spec["reset"]))
+    script = "".join("read_verilog -lib %s; " % path for path in model_paths)
+    script += "read_verilog -sv -formal -I%s %s %s reset_miter.sv; " % (include, " ".join(gold), " ".join(gate))
+    script += "prep -top reset_miter; flatten; memory_map; setundef -zero; opt_clean; write_rtlil reset_miter.il"
+    result = subprocess.run(["yosys", "-q", "-p", script], cwd=folder, capture_output=True, text=True)
+    if result.returncode != 0 or not tie_initial_state(os.path.join(folder, "reset_miter.il")):
+        return row, "not-proved"
+    config = os.path.join(folder, "m%s.sby" % row["id"])
+    with open(config, "w") as handle:
+        handle.write(RESET_SBY)
+    result = subprocess.run(
+        ["sby", "-f", "-d", os.path.join(folder, "work"), config],
+        cwd=folder,
+        capture_output=True,
+        text=True,
+    )
+    with open(os.path.join(folder, "sby.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    try:
+        with open(os.path.join(folder, "work", "status")) as handle:
+            status = handle.read().split()
+    except OSError:
+        status = []
+    proved = result.returncode == 0 and status[:1] == ["PASS"]
     return row, ("proved" if proved else "not-proved")
 
 
