@@ -17,10 +17,15 @@ module isl_trigger_seq_checker (
     input wire [     `ISL_TRG_SEQS-1:0]     fire_pulse,
     input wire [     `ISL_TRG_SEQS-1:0]     notice_valid,
     input wire [     `ISL_TRG_SEQS-1:0]     notice_take,
-    input wire                              m_fire_valid
+    input wire                              m_fire_valid,
+    input wire [       `ISL_TIME_W-1:0]     core_time,
+    input wire [`ISL_TRG_SEQS*`ISL_TIME_W-1:0] notice_event,
+    input wire [`ISL_TRG_SEQS*`ISL_TIME_W-1:0] notice_fire
 );
 
   localparam Q = `ISL_TRG_SEQS;
+  localparam TW = `ISL_TIME_W;
+  localparam [TW-1:0] PERIOD = `ISL_TRG_PERIOD;
 
   reg [Q-1:0] fired_reg;
   reg [Q-1:0] out_prev_reg;
@@ -35,9 +40,57 @@ module isl_trigger_seq_checker (
     end
   end
 
+  // Arm tokens and waiting firings
+  reg [     Q-1:0] token_reg;
+  reg [     Q-1:0] waiting_reg;
+  reg [Q*TW-1:0] due_time_reg;
+  reg [    TW-1:0] core_prev_reg;
+  integer          s;
+
+  always @(posedge clk) begin
+    core_prev_reg <= core_time;
+    if (!rst_n) begin
+      token_reg   <= {Q{1'b0}};
+      waiting_reg <= {Q{1'b0}};
+    end else begin
+      for (s = 0; s < Q; s = s + 1) begin
+        if (arm_accept[s]) begin
+          token_reg[s] <= 1'b1;
+        end else if (fire_pulse[s]) begin
+          token_reg[s] <= 1'b0;
+        end
+        if (fire_pulse[s]) begin
+          waiting_reg[s]            <= 1'b1;
+          due_time_reg[s*TW+:TW] <= notice_fire[s*TW+:TW];
+        end else if (trig_out[s] && !out_prev_reg[s]) begin
+          waiting_reg[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire nominal = core_time == core_prev_reg + PERIOD;
+
   genvar q;
   generate
     for (q = 0; q < Q; q = q + 1) begin : g_seq
+      // every firing spends the token of one accepted arm
+      a_fire_armed :
+      assert property (@(posedge clk) disable iff (!rst_n) fire_pulse[q] |-> token_reg[q]);
+
+      // the edge comes in the first cycle after the decision whose core_time
+      // is at or after the fire time, while the time base runs nominally
+      a_edge_due :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          nominal && $past(rst_n) |-> (trig_out[q] && !out_prev_reg[q]) ==
+                                      (waiting_reg[q] && core_time >= due_time_reg[q*TW+:TW]));
+
+      // the fire time is the event time plus whole ns
+      a_fire_after_event :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fire_pulse[q] |-> notice_fire[q*TW+:TW] >= notice_event[q*TW+:TW]
+                            && notice_fire[q*TW+:16] == notice_event[q*TW+:16]);
+
       // at most one output pulse per arm
       a_once_per_arm :
       assert property (@(posedge clk) disable iff (!rst_n) (trig_out[q] && !out_prev_reg[q]) |-> !fired_reg[q]);
@@ -83,5 +136,8 @@ bind isl_trigger_seq isl_trigger_seq_checker u_checker (
     .fire_pulse  (fire_pulse),
     .notice_valid(notice_valid),
     .notice_take (notice_take),
-    .m_fire_valid(m_fire_valid)
+    .m_fire_valid(m_fire_valid),
+    .core_time   (core_time),
+    .notice_event(notice_event),
+    .notice_fire (notice_fire)
 );
