@@ -499,6 +499,10 @@ Proof                      Property                                         Size
 ``event_merger-``          the depth of ``merger_order`` reaches a STEP     cover, 12 cycles
 ``merger_reach``           item, a late record and the third record of
                            one port
+``trigger_seq-``           every firing follows its own accepted arm;       one sequencer, free
+``chain_fire``             the trigger edge comes in the first cycle after  stage terms, bounded to
+                           the decision cycle whose core time is at or      14 cycles
+                           after the fire time, and in no other cycle
 =========================  ===============================================  ==========================
 
 The FIFO harness runs the write clock at one toggle per step and the read
@@ -533,8 +537,25 @@ first reaches a STEP item at cycle 7, a late record at cycle 9 and the third
 record of one port at cycle 11. The wait bound of the record lane is not
 proved.
 
-No proof is written yet for the event lane, FRER, the trigger sequencers or the
-capture packer.
+The trigger sequencer proof ``trigger_seq-chain_fire`` drives one sequencer's
+stage chain (``isl_trg_chain``) at its ports. The batch, the precomputed match
+terms, both configuration views, arm, disarm and the notice take are free in
+every cycle, so a firing can come from any path through the stages. The core
+time starts at a free value and advances by the nominal period in every cycle,
+the condition under which the specification places the edge in an exact
+cycle, and every time keeps its top bit clear so that a fire time never wraps.
+The harness proves that every firing spends the token of one accepted arm, so
+there is at most one firing per arm, and that the output's rising edge comes
+exactly in the first cycle after the decision cycle whose core time is at or
+after the fire time. The fire time itself is taken from the notice at the
+decision cycle and is checked only to lie at or after the event time with the
+same fraction. That it equals the event time plus the delay of the right
+configuration view is left to the unit test. No cover run shows yet that a
+firing and its edge are reached within the 14 cycles. The bitwuzla solver
+takes about 5.4 minutes of processor time for the 14 cycles, because every
+stage term and both 660-bit configuration views are free.
+
+No proof is written yet for the event lane, FRER or the capture packer.
 
 2.5 Mutants
 -----------
@@ -546,6 +567,16 @@ the reason for each. A proved row has an equivalence run with every input
 free, committed in ``equiv.csv`` and run by ``make mutants-equiv``, which fails
 unless the checker proves the mutated module equal to the original. Such a
 row is not a waiver.
+
+A fault in a reset value cannot be proved with free register state, so its run
+starts from reset instead. Both versions are placed in a miter and start in one
+arbitrary state, as the two versions of one chip would, the reset is asserted
+in the first cycle, and every input is free after it. The proof asserts every
+output equal in every later cycle. The reset that the specification requires
+is the run's only assumption. A RAM wrapper inside such a module is read as a
+black box, whose outputs are free and equal in both versions while its inputs,
+which the run asserts equal, are. Undefined values, such as a read beyond an
+array, are taken as zero in both versions.
 
 The following table gives the state of the rows.
 

@@ -139,6 +139,7 @@ measured each.
 | Mutants, 64 one-line faults drawn by script across the units | 56 killed, 3 proved equivalent, 5 waived (`dv/mutants/waivers.txt`) | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
+| Trigger sequencer, one stage chain with free stage terms: at most one firing per arm, trigger edge in the first cycle whose core time is at or after the fire time | no counterexample in 14 cycles, bounded | `make formal-trigger_seq-chain_fire` |
 | Line and branch points of the RTL, 73 passing runs of the three top-level and 14 unit testbenches under Verilator | lines 96.1 %, branches 95.0 % (target 90 %) | `make coverage` |
 | Cover points of the test plan (`dv/cover/points.txt`) | 79 of 89 hit (target every one) | `make coverage` |
 
