@@ -349,14 +349,17 @@ def equiv_row(row, spec, work_root):
 
 
 RESET_SBY = """[options]
-mode prove
+mode {mode}
 
 [engines]
-abc pdr
+abc {engine}
 
 [script]
 read_rtlil reset_miter.il
 hierarchy -top reset_miter
+techmap
+opt -fast
+setundef -zero
 
 [files]
 reset_miter.il
@@ -595,8 +598,13 @@ def reset_row(row, spec, folder, files, models):
     if result.returncode != 0 or not tie_initial_state(os.path.join(folder, "reset_miter.il")):
         return row, "not-proved"
     config = os.path.join(folder, "m%s.sby" % row["id"])
+    # depth "pdr" asks for an unbounded proof, a number for a bounded one
+    if spec["depth"] == "pdr":
+        settings = {"mode": "prove", "engine": "pdr"}
+    else:
+        settings = {"mode": "bmc\ndepth %d" % int(spec["depth"]), "engine": "bmc3"}
     with open(config, "w") as handle:
-        handle.write(RESET_SBY)
+        handle.write(RESET_SBY.format(**settings))
     result = subprocess.run(
         ["sby", "-f", "-d", os.path.join(folder, "work"), config],
         cwd=folder,
