@@ -492,10 +492,10 @@ Proof                      Property                                         Size
 ``event_merger-``          items leave in non-decreasing time, non-late     queue depth 4 per port,
 ``merger_order``           items in non-decreasing key, late items at the   8-bit keys, bounded to
                            last key; the n-th descriptor of any port        12 cycles
-                           leaves as the n-th record item of that port with
-                           its address, length and time; no port has more
-                           items out than descriptors in; no more STEP
-                           items than steps
+                           leaves as the n-th record item of that port
+                           with its address, length and time; no port has
+                           more items out than descriptors in; no more
+                           STEP items than steps
 ``event_merger-``          the depth of ``merger_order`` reaches a STEP     cover, 12 cycles
 ``merger_reach``           item, a late record and the third record of
                            one port
@@ -584,8 +584,8 @@ The following table gives the state of the rows.
 State                           Rows   Rows by number
 ==============================  =====  ==========================================
 killed by their test            56
-proved equivalent               3      35, 47, 55
-waived                          5      16, 18, 34, 61, 64
+proved equivalent               4      34, 35, 47, 55
+waived                          4      16, 18, 61, 64
 ==============================  =====  ==========================================
 
 2.6 Coverage

@@ -136,7 +136,7 @@ measured each.
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
-| Mutants, 64 one-line faults drawn by script across the units | 56 killed, 3 proved equivalent, 5 waived (`dv/mutants/waivers.txt`) | `make mutants`, `make mutants-equiv` |
+| Mutants, 64 one-line faults drawn by script across the units | 56 killed, 4 proved equivalent, 4 waived (`dv/mutants/waivers.txt`) | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
 | Trigger sequencer, one stage chain with free stage terms: at most one firing per arm, trigger edge in the first cycle whose core time is at or after the fire time | no counterexample in 14 cycles, bounded | `make formal-trigger_seq-chain_fire` |
@@ -210,10 +210,12 @@ which gives each side of its ports half of the period.
   same-word rule refuses, after a receive clock cut for example), a `/S/` in
   the next two words is not searched, so an mPacket of fewer than about 16
   octets there can hide the one after it.
-- Five mutant rows are waived (`dv/mutants/waivers.txt`), three more than the
+- Four mutant rows are waived (`dv/mutants/waivers.txt`), two more than the
   limit of two. Rows 35, 47 and 55 are proved equivalent by `make mutants-equiv`
-  and are not waivers. Row 64 fails an equivalence run with free inputs, rows 34
-  and 61 change reset values, and rows 16 and 18 have no equivalence run.
+  with free inputs, and row 34 from reset, and are not waivers. Row 64 fails an
+  equivalence run with free inputs, row 16 has no equivalence run, row 61 fails
+  a run from reset with free inputs, and the run from reset of row 18 reaches no
+  result.
 - The FRER event queue and write-back buffer and the DMA's per-buffer storage
   are flop arrays, not RAM wrappers, because they are read at several places
   in one cycle. The design document's section on flop arrays gives the reason
