@@ -503,6 +503,8 @@ Proof                      Property                                         Size
 ``chain_fire``             the trigger edge comes in the first cycle after  stage terms, bounded to
                            the decision cycle whose core time is at or      14 cycles
                            after the fire time, and in no other cycle
+``trigger_seq-``           the depth of ``chain_fire`` reaches an edge, a   cover, 10 cycles
+``chain_reach``            late edge and a second firing after a new arm
 =========================  ===============================================  ==========================
 
 The FIFO harness runs the write clock at one toggle per step and the read
@@ -550,10 +552,12 @@ exactly in the first cycle after the decision cycle whose core time is at or
 after the fire time. The fire time itself is taken from the notice at the
 decision cycle and is checked only to lie at or after the event time with the
 same fraction. That it equals the event time plus the delay of the right
-configuration view is left to the unit test. No cover run shows yet that a
-firing and its edge are reached within the 14 cycles. The bitwuzla solver
-takes about 5.4 minutes of processor time for the 14 cycles, because every
-stage term and both 660-bit configuration views are free.
+configuration view is left to the unit test. ``trigger_seq-chain_reach``
+reaches the first edge at cycle 4, a late edge at cycle 4 and the decision of
+a second firing after a new arm at cycle 7, so the 14 cycles hold two whole
+firings. The solver takes about 5.4 minutes of processor time for the 14
+cycles and 4 minutes for the cover, because every stage term and both 660-bit
+configuration views are free.
 
 No proof is written yet for the event lane, FRER or the capture packer.
 

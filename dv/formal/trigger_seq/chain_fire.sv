@@ -191,4 +191,23 @@ module chain_fire (
     end
   end
 
+  // -------------------------------------------------------------------------
+  // Reach
+  // -------------------------------------------------------------------------
+  reg [1:0] fires_reg = 2'd0;
+
+  always @(posedge clk) begin
+    if (started_reg && fire_pulse && fires_reg != 2'd3) begin
+      fires_reg <= fires_reg + 2'd1;
+    end
+  end
+
+  always @* begin
+    if (started_reg) begin
+      c_edge : cover (edge_now);
+      c_late_edge : cover (edge_now && notice_late);
+      c_second_fire : cover (fire_pulse && fires_reg == 2'd1);
+    end
+  end
+
 endmodule
