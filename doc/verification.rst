@@ -555,7 +555,7 @@ same fraction. That it equals the event time plus the delay of the right
 configuration view is left to the unit test. ``trigger_seq-chain_reach``
 reaches the first edge at cycle 4, a late edge at cycle 4 and the decision of
 a second firing after a new arm at cycle 7, so the 14 cycles hold two whole
-firings. The solver takes about 5.4 minutes of processor time for the 14
+firings. The solver takes about five minutes of processor time for the 14
 cycles and 4 minutes for the cover, because every stage term and both 660-bit
 configuration views are free.
 
