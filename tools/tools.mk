@@ -18,4 +18,9 @@ SYNTH_RUN   = tools/synth.sh $(BUILD)/synth $(TOP) $(RTL_F) syn/$(TOP).sdc
 
 # One module alone, clocked by its port clk (argument: module)
 SYNTH_UNIT_RUN = tools/synth.sh $(BUILD)/synth-unit/$(1) $(1) $(RTL_F) syn/isl_unit.sdc
-PNR_RUN     = @echo "layout flow not set up yet"; exit 1
+
+# Layout: unit netlist and reference, the router for the stock flow, and the
+# equivalence of the routed netlist
+PNR_SYNTH   = tools/pnr_synth.sh
+PNR_ROUTER := $(shell command -v laypnr)
+PNR_EQUIV   = tools/pnr_equiv.sh
