@@ -22,7 +22,7 @@ include dv/formal/formal.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-units elab synth synth-unit pnr mutants mutants-all mutants-equiv clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format format test test-units elab synth synth-unit pnr pnr-unit mutants mutants-all mutants-equiv clean
 
 all: lint test elab
 
@@ -106,8 +106,47 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
 	$(call SYNTH_UNIT_RUN,$(UNIT))
 
+# -----------------------------------------------------------------------------
+# Layout, one unit at a time
+# -----------------------------------------------------------------------------
+# Units in order of size. The whole design is too large to lay out at once.
+PNR_UNITS ?= isl_port_time isl_rx_port isl_regs isl_stream_id isl_event_merger \
+             isl_time_base isl_dma isl_stats isl_event_lane isl_capture_packer \
+             isl_lat_corr isl_frer isl_port_pipe isl_trigger_seq
+PNR_CORES ?= 3
+
+# Flow variables for a second attempt at a unit, such as CORE_UTILIZATION=30
+PNR_SETTINGS ?=
+PNR_DIR     = $(BUILD)/pnr/$(UNIT)
+PNR_RESULTS = $(CURDIR)/$(PNR_DIR)/flow/results/asap7/$(UNIT)/base
+
+# Runs every unit and fails at the end if any of them did not close
 pnr:
-	$(PNR_RUN)
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	[ -z "$$failed" ] || { echo "layout not closed:$$failed"; exit 1; }
+
+# The flow starts from the project's own netlist. Its synthesis results are
+# given to make as old files (-o), so that no stage before floorplan is redone.
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit needs UNIT=<module>"; exit 1; }
+	@test -n "$(PNR_ROUTER)" || { echo "the router is not installed"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the stock flow"; exit 1; }
+	$(PNR_SYNTH) $(PNR_DIR)/synth $(UNIT) $(RTL_F) syn/$(TOP).sdc $(PNR_CORES)
+	rm -rf $(PNR_DIR)/flow && mkdir -p $(PNR_RESULTS)
+	cp -p $(PNR_DIR)/synth/$(UNIT).v $(PNR_RESULTS)/1_2_yosys.v
+	cp -p syn/$(TOP).sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	    WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow PROJECT_DIR=$(CURDIR) UNIT=$(UNIT) \
+	    UNIT_NETLIST=$(CURDIR)/$(PNR_DIR)/synth/$(UNIT).v NUM_CORES=$(PNR_CORES) \
+	    OPENROAD_EXE=$(PNR_ROUTER) $(PNR_SETTINGS) \
+	    -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
+	    > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	python3 pnr/check_reports.py $(PNR_DIR)/flow $(UNIT) > $(PNR_DIR)/summary.txt; \
+	    rc=$$?; cat $(PNR_DIR)/summary.txt; exit $$rc
+	$(PNR_EQUIV) $(PNR_DIR)/synth/eq $(UNIT) $(PNR_RESULTS)/6_final.v
 
 clean:
 	rm -rf $(BUILD)
