@@ -144,9 +144,9 @@ pnr-unit:
 	    OPENROAD_EXE=$(PNR_ROUTER) $(PNR_SETTINGS) \
 	    -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
 	    > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	$(PNR_EQUIV) $(PNR_DIR)/synth/eq $(UNIT) $(PNR_RESULTS)/6_final.v
 	python3 pnr/check_reports.py $(PNR_DIR)/flow $(UNIT) > $(PNR_DIR)/summary.txt; \
 	    rc=$$?; cat $(PNR_DIR)/summary.txt; exit $$rc
-	$(PNR_EQUIV) $(PNR_DIR)/synth/eq $(UNIT) $(PNR_RESULTS)/6_final.v
 
 clean:
 	rm -rf $(BUILD)

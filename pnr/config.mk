@@ -41,3 +41,4 @@ export TNS_END_PERCENT   = 100
 # Hold is repaired with margin before detailed routing, because the routed
 # wires can take a few picoseconds from a hold path at the fast corner.
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL       = $(PROJECT_DIR)/pnr/hold_repair.tcl
