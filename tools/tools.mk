@@ -7,6 +7,9 @@ SIM_RUN    := tools/run_sim.sh
 # Random start state for one module's registers (arguments: seed, module)
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
+# A netlist with the cell models, whose timing checks are left out
+SIM_GATE_FLAGS  = -nospecify
+
 # A shared library that DPI calls reach (argument: path without suffix)
 SIM_DPI_LIB     = -sv_lib $(1)
 
