@@ -883,6 +883,36 @@ The random start state of the design comes from the simulator option that
 ``SIM_RANDOM_INIT`` in ``tools/tools.mk`` passes. The random test, the
 integration test and several unit tests run from it.
 
+3.3 Layout
+----------
+
+``make pnr-unit UNIT=name`` synthesizes one unit alone, places and routes it
+with the stock flow on ASAP7 under the block's constraints, proves the routed
+netlist equal to the unit's RTL, and then judges the flow's reports. A unit
+passes only with every net routed, no routing violation, no antenna net, and
+no negative setup or hold slack at either corner (WC and BC). A missing
+report, metric or path section, or a line of the worst-path sections that
+cannot be read, fails the run. The unit's clock is 2,560 ps, its inputs
+carry 800 ps maximum and 100 ps minimum delay, and its outputs 800 ps maximum
+and -100 ps minimum.
+
+The following table lists the units laid out so far. Slack is the worst over
+both corners, with the corner of the worst path.
+
+==================  ========  ==========  ===========  ===========  ============  ======
+Unit                Cells     Routing     Setup (ps)   Hold (ps)    Equivalence   Result
+                              violations
+==================  ========  ==========  ===========  ===========  ============  ======
+``isl_rx_port``     14,182    0           240.9 (WC)   14.7 (BC)    proved        closed
+``isl_port_time``   3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
+==================  ========  ==========  ===========  ===========  ============  ======
+
+The first attempt at ``isl_port_time`` missed hold by 38.4 ps at BC. Its
+outputs leave flops directly, and the stock repair stopped at its buffer limit
+short of the 100 ps output hold. The hold repair after the clock tree
+(``pnr/hold_repair.tcl``) closed it in the second attempt. The other units of
+the list in the README were not laid out yet.
+
 4 Not Run
 =========
 
@@ -897,8 +927,13 @@ Coverage of failing runs               runs that fail under Verilator alone add 
 Formal proofs                          the receive FIFO and the record lane only, both bounded
                                        (2.4); none for the event lane, FRER, the trigger
                                        sequencers or the capture packer
-Layout, gate-level simulation,         not set up
-equivalence of the synthesized design
+Layout of most units                   ``make pnr`` is set up, and only the units of section
+                                       3.3 were laid out
+Gate-level simulation                  the whole-design netlist has not been run in the
+                                       simulator, from X or in a top-level test
+Timing of the clock crossings          the one-period bounds of the crossings are in the
+                                       constraints, but the top level, where the crossings
+                                       are, has not been laid out or timed against them
 Gate list stop (ENABLE cleared)        checked at unit level only, ``tb_top`` never clears
                                        ENABLE under traffic
 A port reset alone in mid-frame with   checked for the capture path and the tracker

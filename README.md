@@ -113,8 +113,42 @@ listed in `dv/mutants/equiv.csv`), `make formal` (SymbiYosys proofs at small siz
 the RTL under Verilator, cover points in `dv/cover`). `.ci/run` installs the
 packages the tests use
 (zlib, tshark, scapy) and calls it. A test listed in `dv/known_issues.txt` runs
-but does not fail the check. `make synth` runs outside CI. Layout
-(`make pnr`) is not set up yet.
+but does not fail the check. `make synth` and `make pnr` run outside CI.
+
+## Layout
+
+The whole design is about 1.65 million cells, so `make pnr` lays it out unit
+by unit on ASAP7 with the stock OpenROAD flow (`$FLOW_HOME`). Every unit
+is taken from one settings file (`pnr/config.mk`) and the block's constraints
+(`syn/isl_tsn_analyzer.sdc`), whose unit branch times the unit's clock at
+2,560 ps and gives every other port the block pins' minimum and maximum
+delays. Timing is analysed at the WC and BC corners. Each unit is first
+synthesized alone, then placed and routed, and then `pnr/check_reports.py`
+reads the flow's reports and the routed netlist is proved equal to the RTL.
+`make pnr-unit UNIT=isl_rx_port` runs one unit. The tools behind these
+steps are listed in `tools/README.rst`.
+
+The following table lists the units that `make pnr` takes, in this order,
+all at full size.
+
+| Unit | Contents |
+| --- | --- |
+| `isl_port_time` | per-port time counter of the time base |
+| `isl_rx_port` | receiver of one port |
+| `isl_regs` | register slave and shadowed configuration |
+| `isl_stream_id` | stream table |
+| `isl_event_merger` | record lane merging the four ports |
+| `isl_time_base` | PTP time, steps, 1PPS and servos |
+| `isl_dma` | DMA and AXI write master |
+| `isl_stats` | statistics |
+| `isl_event_lane` | event lane |
+| `isl_capture_packer` | capture packer with staging |
+| `isl_lat_corr` | latency correlator |
+| `isl_frer` | FRER analyzer |
+| `isl_port_pipe` | per-port pipeline (parser, gate mirror, tracker, builders) |
+| `isl_trigger_seq` | four trigger sequencers |
+
+The clock crossings live only in the top level, so no unit layout times them.
 
 ## Measured results
 
