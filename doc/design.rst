@@ -27,6 +27,13 @@ Every flop resets synchronously from the ``rst_n`` of its own domain, which
 ``isl_reset_sync`` produces. ``rst_n`` is active low. Control state is reset.
 Data registers that are qualified by a reset valid flag need no reset.
 
+The five clocks are asynchronous to each other. The constraints give every
+path from one clock to another a maximum delay of one period (2,560 ps), with
+clock latency ignored, and check no hold on it. The bits of a gray-coded
+pointer, a held bus word or a FIFO word therefore reach the far side within
+one period of each other. No clock-group cut is set, because it would remove
+these bounds.
+
 2.2 Handshakes
 --------------
 
