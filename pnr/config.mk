@@ -38,6 +38,10 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export TNS_END_PERCENT   = 100
 
+# Units such as the register slave have more ports than the die edge holds at
+# every second track, so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Hold is repaired with margin before detailed routing, because the routed
 # wires can take a few picoseconds from a hold path at the fast corner.
 export HOLD_SLACK_MARGIN ?= 20
