@@ -905,13 +905,19 @@ Unit                Cells     Routing     Setup (ps)   Hold (ps)    Equivalence 
 ==================  ========  ==========  ===========  ===========  ============  ======
 ``isl_rx_port``     14,182    0           240.9 (WC)   14.7 (BC)    proved        closed
 ``isl_port_time``   3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
+``isl_stream_id``   80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
+``isl_regs``        --        --          --           --           not run       open
 ==================  ========  ==========  ===========  ===========  ============  ======
 
 The first attempt at ``isl_port_time`` missed hold by 38.4 ps at BC. Its
 outputs leave flops directly, and the stock repair stopped at its buffer limit
 short of the 100 ps output hold. The hold repair after the clock tree
-(``pnr/hold_repair.tcl``) closed it in the second attempt. The other units of
-the list in the README were not laid out yet.
+(``pnr/hold_repair.tcl``) closed it in the second attempt. The first attempt
+at ``isl_regs`` stopped at pin placement, because its 2,716 ports did not fit
+the die edge at every second track. Pins now take every track, and the second
+attempt has not been run. The cell counts are those placed, with tap cells
+and the buffers of timing repair, and 40 macros in ``isl_stream_id``. The
+other units of the list in the README were not laid out yet.
 
 4 Not Run
 =========
