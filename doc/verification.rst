@@ -919,6 +919,23 @@ attempt has not been run. The cell counts are those placed, with tap cells
 and the buffers of timing repair, and 40 macros in ``isl_stream_id``. The
 other units of the list in the README were not laid out yet.
 
+3.4 Netlist simulation
+----------------------
+
+``make test-gate-reset`` runs the whole-design netlist of ``make synth`` in
+the simulator with the PDK's cell models and no timing checks. Every flop
+starts unknown. The resets are held for 16 core cycles and released, and
+after 64 more cycles the control outputs are sampled on each of 256 cycles.
+The AXI-Lite ready signals, ``m_axi_bready`` and ``pps_out`` must be known,
+and ``m_axi_awvalid``, ``m_axi_wvalid``, ``s_axil_bvalid``,
+``s_axil_rvalid``, ``trig_out`` and ``irq`` must be low, because nothing is
+enabled. An ID register read must then return the ID. The test passed on a
+netlist of 1,633,674 cells. The same testbench with the resets never asserted
+fails on unknown outputs, which shows that the check can fail.
+
+``make test-gate-smoke`` runs the top-level smoke test on the same netlist,
+without the bound checkers, which name RTL signals.
+
 4 Not Run
 =========
 
@@ -935,8 +952,7 @@ Formal proofs                          the receive FIFO and the record lane only
                                        sequencers or the capture packer
 Layout of most units                   ``make pnr`` is set up, and only the units of section
                                        3.3 were laid out
-Gate-level simulation                  the whole-design netlist has not been run in the
-                                       simulator, from X or in a top-level test
+Top-level test on the netlist          ``make test-gate-smoke`` has not finished a run
 Timing of the clock crossings          the one-period bounds of the crossings are in the
                                        constraints, but the top level, where the crossings
                                        are, has not been laid out or timed against them

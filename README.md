@@ -150,6 +150,11 @@ all at full size.
 
 The clock crossings live only in the top level, so no unit layout times them.
 
+The whole-design netlist of `make synth` is also simulated. `make
+test-gate-reset` starts it from unknown state and checks the control outputs
+after reset, and `make test-gate-smoke` runs the smoke test on it. Both run
+outside CI.
+
 ## Measured results
 
 The following table lists the figures measured and the make target that
