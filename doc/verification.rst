@@ -899,15 +899,16 @@ and -100 ps minimum.
 The following table lists the units laid out so far. Slack is the worst over
 both corners, with the corner of the worst path.
 
-==================  ========  ==========  ===========  ===========  ============  ======
-Unit                Cells     Routing     Setup (ps)   Hold (ps)    Equivalence   Result
-                              violations
-==================  ========  ==========  ===========  ===========  ============  ======
-``isl_rx_port``     14,182    0           240.9 (WC)   14.7 (BC)    proved        closed
-``isl_port_time``   3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
-``isl_stream_id``   80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
-``isl_regs``        --        --          --           --           not run       open
-==================  ========  ==========  ===========  ===========  ============  ======
+======================  ========  ==========  ===========  ===========  ============  ======
+Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivalence   Result
+                                  violations
+======================  ========  ==========  ===========  ===========  ============  ======
+``isl_rx_port``         14,182    0           240.9 (WC)   14.7 (BC)    proved        closed
+``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
+``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
+``isl_regs``            --        --          --           --           not run       open
+``isl_event_merger``    61,952    6,135       221.3 (WC)   16.6 (BC)    not run       open
+======================  ========  ==========  ===========  ===========  ============  ======
 
 The first attempt at ``isl_port_time`` missed hold by 38.4 ps at BC. Its
 outputs leave flops directly, and the stock repair stopped at its buffer limit
@@ -915,7 +916,11 @@ short of the 100 ps output hold. The hold repair after the clock tree
 (``pnr/hold_repair.tcl``) closed it in the second attempt. The first attempt
 at ``isl_regs`` stopped at pin placement, because its 2,716 ports did not fit
 the die edge at every second track. Pins now take every track, and the second
-attempt has not been run. The cell counts are those placed, with tap cells
+attempt has not been run. ``isl_event_merger`` places 64 macros in a core of
+53,000 um2, and its global route left 1,759 tracks of overflow. Its first
+attempt was stopped in detailed routing with 6,135 violations after five
+passes, so its slack is that after global routing. A second attempt at a lower
+utilization has not been run. The cell counts are those placed, with tap cells
 and the buffers of timing repair, and 40 macros in ``isl_stream_id``. The
 other units of the list in the README were not laid out yet.
 
