@@ -906,6 +906,7 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_rx_port``         14,182    0           240.9 (WC)   14.7 (BC)    proved        closed
 ``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
 ``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
+``isl_time_base``       55,988    0           122.5 (WC)   10.7 (BC)    proved        closed
 ``isl_regs``            --        --          --           --           not run       open
 ``isl_event_merger``    61,952    6,135       221.3 (WC)   16.6 (BC)    not run       open
 ======================  ========  ==========  ===========  ===========  ============  ======
@@ -939,7 +940,10 @@ netlist of 1,633,674 cells. The same testbench with the resets never asserted
 fails on unknown outputs, which shows that the check can fail.
 
 ``make test-gate-smoke`` runs the top-level smoke test on the same netlist,
-without the bound checkers, which name RTL signals.
+without the bound checkers, which name RTL signals. It passed with 1,532
+checks and 5 records, as on the RTL, in 14 minutes. Both tests ran on a
+netlist synthesized before the latest changes to the record lane, the parser
+and the record builder, so they must be repeated on a new ``make synth``.
 
 4 Not Run
 =========
@@ -957,7 +961,6 @@ Formal proofs                          the receive FIFO and the record lane only
                                        sequencers or the capture packer
 Layout of most units                   ``make pnr`` is set up, and only the units of section
                                        3.3 were laid out
-Top-level test on the netlist          ``make test-gate-smoke`` has not finished a run
 Timing of the clock crossings          the one-period bounds of the crossings are in the
                                        constraints, but the top level, where the crossings
                                        are, has not been laid out or timed against them
