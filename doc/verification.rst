@@ -941,7 +941,7 @@ fails on unknown outputs, which shows that the check can fail.
 
 ``make test-gate-smoke`` runs the top-level smoke test on the same netlist,
 without the bound checkers, which name RTL signals. It passed with 1,532
-checks and 5 records, as on the RTL, in 14 minutes. Both tests ran on a
+checks and 5 records in 14 minutes. Both tests ran on a
 netlist synthesized before the latest changes to the record lane, the parser
 and the record builder, so they must be repeated on a new ``make synth``.
 
