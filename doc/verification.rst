@@ -907,7 +907,7 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
 ``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
 ``isl_time_base``       55,988    0           122.5 (WC)   10.7 (BC)    proved        closed
-``isl_regs``            --        --          --           --           not run       open
+``isl_regs``            21,044    0           340.6 (WC)   10.5 (BC)    proved        closed
 ``isl_event_merger``    61,952    6,135       221.3 (WC)   16.6 (BC)    not run       open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
@@ -916,8 +916,8 @@ outputs leave flops directly, and the stock repair stopped at its buffer limit
 short of the 100 ps output hold. The hold repair after the clock tree
 (``pnr/hold_repair.tcl``) closed it in the second attempt. The first attempt
 at ``isl_regs`` stopped at pin placement, because its 2,716 ports did not fit
-the die edge at every second track. Pins now take every track, and the second
-attempt has not been run. ``isl_event_merger`` places 64 macros in a core of
+the die edge at every second track. With pins on every track the second
+attempt closed. ``isl_event_merger`` places 64 macros in a core of
 53,000 um2, and its global route left 1,759 tracks of overflow. Its first
 attempt was stopped in detailed routing with 6,135 violations after five
 passes, so its slack is that after global routing. A second attempt at a lower
