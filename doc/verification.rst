@@ -907,6 +907,7 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
 ``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
 ``isl_time_base``       55,988    0           122.5 (WC)   10.7 (BC)    proved        closed
+``isl_dma``             91,346    0           133.8 (WC)   8.5 (BC)     proved        closed
 ``isl_regs``            21,044    0           340.6 (WC)   10.5 (BC)    proved        closed
 ``isl_event_merger``    61,952    6,135       221.3 (WC)   16.6 (BC)    not run       open
 ======================  ========  ==========  ===========  ===========  ============  ======
@@ -922,7 +923,8 @@ attempt closed. ``isl_event_merger`` places 64 macros in a core of
 attempt was stopped in detailed routing with 6,135 violations after five
 passes, so its slack is that after global routing. A second attempt at a lower
 utilization has not been run. The cell counts are those placed, with tap cells
-and the buffers of timing repair, and 40 macros in ``isl_stream_id``. The
+and the buffers of timing repair, with 40 macros in ``isl_stream_id`` and one
+in ``isl_dma``. The
 other units of the list in the README were not laid out yet.
 
 3.4 Netlist simulation
