@@ -912,6 +912,11 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_event_merger``    61,952    6,135       221.3 (WC)   16.6 (BC)    not run       open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
+``isl_rx_port`` and ``isl_time_base`` were laid out before the receiver's
+split CRC step and the servo's split pair sum were merged, so their rows are
+of the earlier RTL and must be taken again. The other rows are of the current
+RTL.
+
 The first attempt at ``isl_port_time`` missed hold by 38.4 ps at BC. Its
 outputs leave flops directly, and the stock repair stopped at its buffer limit
 short of the 100 ps output hold. The hold repair after the clock tree
