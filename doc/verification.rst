@@ -909,7 +909,7 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_time_base``       55,988    0           122.5 (WC)   10.7 (BC)    proved        closed
 ``isl_dma``             91,346    0           133.8 (WC)   8.5 (BC)     proved        closed
 ``isl_regs``            21,044    0           340.6 (WC)   10.5 (BC)    proved        closed
-``isl_event_merger``    61,952    6,135       221.3 (WC)   16.6 (BC)    not run       open
+``isl_event_merger``    60,266    7,871       414.6 (WC)   16.6 (BC)    not run       open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
 ``isl_rx_port`` and ``isl_time_base`` were laid out before the receiver's
@@ -926,8 +926,10 @@ the die edge at every second track. With pins on every track the second
 attempt closed. ``isl_event_merger`` places 64 macros in a core of
 53,000 um2, and its global route left 1,759 tracks of overflow. Its first
 attempt was stopped in detailed routing with 6,135 violations after five
-passes, so its slack is that after global routing. A second attempt at a lower
-utilization has not been run. The cell counts are those placed, with tap cells
+passes. The second attempt, at 25 % core utilization (``PNR_SETTINGS``), cut
+the overflow to 407 tracks but still had 7,871 violations after three passes,
+when it was stopped. Its row gives that attempt, with the slack after global
+routing. The unit is listed as not closed. The cell counts are those placed, with tap cells
 and the buffers of timing repair, with 40 macros in ``isl_stream_id`` and one
 in ``isl_dma``. The
 other units of the list in the README were not laid out yet.
