@@ -19,6 +19,7 @@ include tools/tools.mk
 -include dv/top_anl/anl.mk
 include dv/formal/formal.mk
 -include dv/cover/cover.mk
+-include dv/gate/gate.mk
 
 UNIT_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f)))
 

@@ -883,7 +883,7 @@ The random start state of the design comes from the simulator option that
 ``SIM_RANDOM_INIT`` in ``tools/tools.mk`` passes. The random test, the
 integration test and several unit tests run from it.
 
-3.3 Layout
+3.4 Layout
 ----------
 
 ``make pnr-unit UNIT=name`` synthesizes one unit alone, places and routes it
@@ -934,7 +934,7 @@ and the buffers of timing repair, with 40 macros in ``isl_stream_id`` and one
 in ``isl_dma``. The
 other units of the list in the README were not laid out yet.
 
-3.4 Netlist simulation
+3.5 Netlist simulation
 ----------------------
 
 ``make test-gate-reset`` runs the whole-design netlist of ``make synth`` in
@@ -969,7 +969,7 @@ Formal proofs                          the receive FIFO and the record lane only
                                        (2.4); none for the event lane, FRER, the trigger
                                        sequencers or the capture packer
 Layout of most units                   ``make pnr`` is set up, and only the units of section
-                                       3.3 were laid out
+                                       3.4 were laid out
 Timing of the clock crossings          the one-period bounds of the crossings are in the
                                        constraints, but the top level, where the crossings
                                        are, has not been laid out or timed against them

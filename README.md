@@ -175,6 +175,14 @@ measured each.
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
+| Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 14,182 cells, every net routed, no routing violation, worst setup slack 240.9 ps (WC), worst hold slack 14.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
+| Layout of `isl_regs` alone, ASAP7, 2,560 ps, WC and BC | 21,044 cells placed, every net routed, no routing violation, worst setup slack 340.6 ps (WC), worst hold slack 10.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_regs` |
+| Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 91,346 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 133.8 ps (WC), worst hold slack 8.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
+| Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 55,988 cells placed, every net routed, no routing violation, worst setup slack 122.5 ps (WC), worst hold slack 10.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
+| Layout of `isl_stream_id` alone, ASAP7, 2,560 ps, WC and BC | 80,825 cells placed with 40 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 69.0 ps (WC), worst hold slack 12.6 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stream_id` |
+| Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,851 cells, every net routed, no routing violation, worst setup slack 361.6 ps (WC), worst hold slack 16.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
+| Top-level smoke test on the whole-design netlist | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
+| Whole-design netlist from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
 | Mutants, 64 one-line faults drawn by script across the units | 56 killed, 4 proved equivalent, 4 waived (`dv/mutants/waivers.txt`) | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
@@ -273,7 +281,20 @@ which gives each side of its ports half of the period.
   merger and one seed of the receive FIFO pass in the simulator but fail under
   Verilator, and the capture packer's unit testbench does not build there
   (Islander-TSN Verification, sections 3.1 and 3.3).
-- Layout, gate-level simulation and equivalence of the synthesized design are
-  not run. Formal proofs cover the receive FIFO and the record lane, both
-  bounded. The event lane, FRER, the trigger sequencers and the capture packer
-  have none yet.
+- Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
+  `isl_regs`, `isl_stream_id`, `isl_time_base` and `isl_dma` have been laid
+  out and closed.
+  The `isl_rx_port` and `isl_time_base` figures are of the RTL before the
+  receiver's split CRC step and the servo's split pair sum.
+  `isl_event_merger` (64 macros) did not close in two attempts. Both were
+  stopped in detailed routing, the second at 25 % core utilization with 7,871
+  violations after three passes, 414.6 ps of setup and 16.6 ps of hold slack
+  after global routing. The other units have not been
+  laid out.
+- Units are laid out alone with the block pins' delays on every port, so a
+  combinational path through two units is not timed by any run. The clock
+  crossings sit in the top level, which has not been laid out, so their
+  one-period bounds have not been checked in a layout.
+- Formal proofs cover the receive FIFO and the record lane, both bounded. The
+  event lane, FRER, the trigger sequencers and the capture packer have none
+  yet.
