@@ -274,6 +274,10 @@ which gives each side of its ports half of the period.
   only the worst path of a clock. A trial synthesis outside the make targets,
   with the FRER outputs registered, showed the sequencers' own stage from the
   time compare to the crossing flags next. The receive clocks meet the period.
+  A later `make synth` run with the one-period crossing bounds in place of the
+  clock-group cut missed the core clock by 230 ps on a path between the gate
+  mirrors of ports 0 and 1, where synthesis had shared equal registers of two
+  port pipes. That run's figures are not in the table above.
 - `make coverage` fails. 10 of the test plan's 89 cover points are not hit
   (builder drop markers, giants, filtered capture, gate flags in frame records
   and two list changes inside an mPacket). `test-top-config` and the unit
@@ -295,6 +299,6 @@ which gives each side of its ports half of the period.
   combinational path through two units is not timed by any run. The clock
   crossings sit in the top level, which has not been laid out, so their
   one-period bounds have not been checked in a layout.
-- Formal proofs cover the receive FIFO and the record lane, both bounded. The
-  event lane, FRER, the trigger sequencers and the capture packer have none
-  yet.
+- Formal proofs cover the receive FIFO, the record lane and the trigger
+  sequencer's stage chain, all bounded. The event lane, FRER and the capture
+  packer have none yet.
