@@ -761,33 +761,41 @@ Port clocks     Worst pair      Raw worst       Ports unlocked
 3.1 Coverage
 ------------
 
-The figures below are from ``make coverage`` with three jobs, on the RTL before
-the time-left field of frame records and the latest parser and record lane
-changes, and the target has not been run since. They count the line and
-branch points of ``rtl/`` over every run that passed.
+The figures below are from ``make coverage`` in a full ``.ci/run`` from a
+fresh clone, on the design as it now stands, except that ``test-top-step``
+failed there on a model check of the time left that has since been corrected
+in the testbench. They count the line and branch points of ``rtl/`` over
+every run that passed.
 
 The following table gives the coverage figures.
 
 =====================  =========================  ===========
 Figure                 Result                     Target
 =====================  =========================  ===========
-line points            96.1 % (1,584 of 1,648)    90 %
-branch points          95.0 % (2,718 of 2,860)    90 %
-cover points hit       79 of 89                   every one
+line points            96.6 % (1,601 of 1,658)    90 %
+branch points          95.7 % (2,759 of 2,884)    90 %
+cover points hit       83 of 89                   every one
 =====================  =========================  ===========
 
 The run holds 20 tests of ``tb_top``, 8 of ``tb_trig`` and 4 of ``tb_anl`` on
 the seeds of their targets, and 19 unit testbenches on each of their seeds.
 Left out are the self-tests, which run without the design, the timing tests,
-the LATCOMP limit tests and ``test-anl-sid`` for their length, and
-``test-trig-latency`` and ``test-anl-frer-trig``, which failed in both
-simulators when the runs were chosen. The following runs fail under Verilator alone (section 3.3), so
-their data is not counted and the target fails: ``test-top-config``, the unit
-testbenches of the registers, the record builder, the event lane and the event
-merger on each of their seeds, and seed 3 of the receive FIFO's. The capture
-packer's unit testbench does not build, because Verilator refuses its blocking
-and non-blocking assignments to ``item_valid``. No point is excluded. The whole target took 58 minutes on a shared machine under heavy
-load, with every testbench rebuilt, 73 runs passing and 15 failing.
+the LATCOMP limit tests and ``test-anl-sid`` for their length,
+``test-trig-latency`` and ``test-anl-frer-trig``, and the gate, drop, mode,
+fragment-wrap and reset tests added with the gate and exactly-once work, which
+are not yet in the runs. ``test-top-gate``, run once by hand in the coverage
+build, fails under Verilator with 444 model errors on port 3 from 178 us on,
+where it passes in the simulator. The following runs also fail under Verilator
+alone (section 3.3), so their data is not counted and the target fails: the
+unit testbenches of the record builder, the event lane and the event merger on
+each of their seeds, and seed 3 of the receive FIFO's. The capture packer's
+unit testbench does not build, because Verilator refuses its blocking and
+non-blocking assignments to ``item_valid``. No point is excluded. The target
+took 25 minutes inside ``make ci`` on eight cores, 73 runs passing. The six
+cover points not hit are the builder drop record and its RECBUF source,
+PT_GATE in a frame record, the two gate states with a change inside an
+mPacket whose gate is closed or open at both octets, and filtered capture,
+each of which the tests not yet in the runs are expected to reach.
 
 The following table lists the files with the most points not reached and the
 tests that would reach them.

@@ -187,8 +187,8 @@ measured each.
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
 | Trigger sequencer, one stage chain with free stage terms: at most one firing per arm, trigger edge in the first cycle whose core time is at or after the fire time | no counterexample in 14 cycles, bounded | `make formal-trigger_seq-chain_fire` |
-| Line and branch points of the RTL, 73 passing runs of the three top-level and 14 unit testbenches under Verilator | lines 96.1 %, branches 95.0 % (target 90 %) | `make coverage` |
-| Cover points of the test plan (`dv/cover/points.txt`) | 79 of 89 hit (target every one) | `make coverage` |
+| Line and branch points of the RTL, 73 passing runs of the three top-level and 14 unit testbenches under Verilator | lines 96.6 %, branches 95.7 % (target 90 %) | `make coverage` |
+| Cover points of the test plan (`dv/cover/points.txt`) | 83 of 89 hit (target every one) | `make coverage` |
 
 The following table lists the cells, flops and macros of each unit in the
 same synthesis run (`make synth`). Per-port units are summed over the four
@@ -278,13 +278,18 @@ which gives each side of its ports half of the period.
   clock-group cut missed the core clock by 230 ps on a path between the gate
   mirrors of ports 0 and 1, where synthesis had shared equal registers of two
   port pipes. That run's figures are not in the table above.
-- `make coverage` fails. 10 of the test plan's 89 cover points are not hit
-  (builder drop markers, giants, filtered capture, gate flags in frame records
-  and two list changes inside an mPacket). `test-top-config` and the unit
-  testbenches of the registers, the record builder, the event lane, the event
-  merger and one seed of the receive FIFO pass in the simulator but fail under
-  Verilator, and the capture packer's unit testbench does not build there
-  (Islander-TSN Verification, sections 3.1 and 3.3).
+- `make coverage` fails. 6 of the test plan's 89 cover points are not hit
+  (builder drop markers and their source, PT_GATE in frame records, two list
+  changes inside an mPacket and filtered capture), because the gate, drop and
+  mode tests that reach them are not yet in the coverage runs. `test-top-gate`
+  fails under Verilator with model errors on one port, and the unit
+  testbenches of the record builder, the event lane, the event merger and one
+  seed of the receive FIFO pass in the simulator but fail under Verilator. The
+  capture packer's unit testbench does not build there (Islander-TSN
+  Verification, sections 3.1 and 3.3).
+- `make ci` took about 40 minutes on eight cores, over the half hour that CI
+  aims at. Coverage (25 minutes), the mutants and their equivalence runs (19
+  minutes each) and the formal proofs (18 minutes) run side by side at the end.
 - Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
   `isl_regs`, `isl_stream_id`, `isl_time_base` and `isl_dma` have been laid
   out and closed.
