@@ -2060,8 +2060,11 @@ static int encode_record(const exp_rec_t *rec, uint64_t *word)
                   (uint64_t)rec->bad_pre << 27 | (uint64_t)rec->trunc << 28 |
                   (uint64_t)rec->seq_index << 32 | rec->w2_flags;
 
-        /* no gate list runs here, so every gate is open */
-        if (!rec->trunc) word[3] = rec->w3 | 3ULL << 59;
+        /* no gate list runs here, so every gate is open and never closes */
+        if (!rec->trunc) {
+            word[3] = rec->w3 | 3ULL << 59;
+            word[0] |= 15ULL << 28 | 3ULL << 46;
+        }
         for (i = 0; i < caplen; i++) ((unsigned char *)&word[4])[i] = rec->data[i];
     } else {
         word[2] = (uint64_t)rec->line_kind;

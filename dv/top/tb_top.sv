@@ -1557,6 +1557,10 @@ module tb_top;
     reg_write(`SW_ISL_TB_STEP_OFFSET_HI, offset_ns[63:32]);
     reg_write(`SW_ISL_TB_COMMAND, `SW_ISL_TB_COMMAND_STEP);
     isl_model_step(real'(step_ptp - (linear_ns - mono_ns)), offset_ns, 0);
+
+    // A pending step cuts the time left of every frame record before it
+    isl_model_gate_step(real'(step_ptp - (linear_ns - mono_ns)),
+                        real'(linear_ns - mono_ns + offset_ns), real'(mono_ns));
     $display("INFO step by %0d ns at PTP %0d ns, monotonic %0d ns", offset_ns, step_ptp,
              step_ptp - (linear_ns - mono_ns));
   endtask
