@@ -887,7 +887,8 @@ less than 8 ns below it.
 
 The largest code (LEFT_EXP 15, LEFT_MAN 3) has the value 917,504 ns and
 saturates. It is written for every LEFT of 917,504 ns or more, for a gate that
-never closes (LEFT 0xFFFFFFFF) and while no list is running. A class that is
+never closes (LEFT 0xFFFFFFFF) and while no list is running and no step or
+change is pending. A class that is
 closed at the first data octet has LEFT 0 and code 0.
 
 6.4 Line-event records
@@ -3005,7 +3006,8 @@ time base's step hand-over. Its records are kept in monotonic time, so a step
 never reorders the history.
 
 With no list running (after reset, or with ENABLE clear) every gate is open,
-the time left reads 0xFFFFFFFF and the result's IDLE bit is set.
+the time left reads 0xFFFFFFFF unless a pending step or change cuts it
+(16.5.1), and the result's IDLE bit is set.
 
 16.2 Lists
 ----------
