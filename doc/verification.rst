@@ -917,6 +917,7 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_time_base``       55,988    0           122.5 (WC)   10.7 (BC)    proved        closed
 ``isl_dma``             91,346    0           133.8 (WC)   8.5 (BC)     proved        closed
 ``isl_regs``            21,044    0           340.6 (WC)   10.5 (BC)    proved        closed
+``isl_stats``           105,499   0           101.1 (WC)   17.0 (BC)    proved        closed
 ``isl_event_merger``    60,266    7,871       414.6 (WC)   16.6 (BC)    not run       open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
