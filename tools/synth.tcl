@@ -34,6 +34,13 @@ set_design_rules -same_polarity
 # Every module stays in the netlist as a group of its cells, while logic is
 # still optimised across the borders, so that area can be told per unit.
 set_keep_hierarchy -all -across
+
+# Keep the port pipes' borders. Across them, registers that reset and
+# configuration make equal in two ports are joined, and one register then
+# drives the gate mirrors of both. The name is a pattern, so that a unit
+# without port pipes gets a warning and not an error.
+set_keep_hierarchy isl_port_pipe*
+
 read_sdc $sdc
 
 # -----------------------------------------------------------------------------
