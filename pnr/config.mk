@@ -32,6 +32,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # -----------------------------------------------------------------------------
+# Unit settings
+# -----------------------------------------------------------------------------
+# A unit with many macros brings its own floorplan and macro placement in
+# pnr/<unit>.mk, read ahead of the defaults below.
+-include $(PROJECT_DIR)/pnr/$(UNIT).mk
+
+# -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION ?= 40
@@ -40,7 +47,7 @@ export TNS_END_PERCENT   = 100
 
 # Units such as the register slave have more ports than the die edge holds at
 # every second track, so pins may take every track.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks $(UNIT_PIN_ARGS)
 
 # Hold is repaired with margin before detailed routing, because the routed
 # wires can take a few picoseconds from a hold path at the fast corner.
