@@ -278,7 +278,9 @@ which gives each side of its ports half of the period.
   A later `make synth` run with the one-period crossing bounds in place of the
   clock-group cut missed the core clock by 230 ps on a path between the gate
   mirrors of ports 0 and 1, where synthesis had shared equal registers of two
-  port pipes. That run's figures are not in the table above.
+  port pipes. That run's figures are not in the table above. Synthesis now
+  keeps the borders of the port pipes, so that no register is shared by two
+  of them, but `make synth` has not been run since.
 - `make coverage` fails. 6 of the test plan's 89 cover points are not hit
   (builder drop markers and their source, PT_GATE in frame records, two list
   changes inside an mPacket and filtered capture), because the gate, drop and
