@@ -919,6 +919,7 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_regs``            21,044    0           340.6 (WC)   10.5 (BC)    proved        closed
 ``isl_stats``           105,499   0           101.1 (WC)   17.0 (BC)    proved        closed
 ``isl_event_merger``    60,266    7,871       414.6 (WC)   16.6 (BC)    not run       open
+``isl_lat_corr``        245,683   7,765       1.2 (WC)     9.9 (BC)     not run       open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
 ``isl_rx_port`` and ``isl_time_base`` were laid out before the receiver's
@@ -938,10 +939,32 @@ attempt was stopped in detailed routing with 6,135 violations after five
 passes. The second attempt, at 25 % core utilization (``PNR_SETTINGS``), cut
 the overflow to 407 tracks but still had 7,871 violations after three passes,
 when it was stopped. Its row gives that attempt, with the slack after global
-routing. The unit is listed as not closed. The cell counts are those placed, with tap cells
-and the buffers of timing repair, with 40 macros in ``isl_stream_id`` and one
-in ``isl_dma``. The
-other units of the list in the README were not laid out yet.
+routing. The unit is listed as not closed.
+
+``isl_lat_corr`` was laid out once, with its 72 register-file macros in the
+columns of ``pnr/macro_columns.tcl`` (eight columns of nine, one per lane bank
+or histogram macro column) in a core of 340 by 312 um. Its global route left
+767 tracks of overflow, with the worst gcells in the middle of the channel
+beside the first lane's banks. Detailed routing was stopped after five passes
+with 7,765 violations. Of these, 5,709 were M4 spacing violations between
+wires and the fixed shapes at the pin edges of five of the eight columns, and
+their number did not change from pass to pass. The pin edges of the other
+three columns had none. Two columns that face the same channel differ in
+this way, so the violations depend on the column and not only on the
+crowding of its channel. Their cause was not found, and no alignment of the
+columns to the routing tracks was seen to separate the clean columns from
+the others. The row gives the violations of the last pass and the slack
+after global routing. The unit is listed as not closed. ``isl_event_merger``
+uses the same macro and may fail for the same reason.
+
+``isl_port_pipe`` was not laid out. Its floorplan settings
+(``pnr/isl_port_pipe.mk``, five columns of four RAM macros) are in place, but
+at about 170,000 cells before repair it was not run in this release.
+
+The cell counts are those placed, with tap cells and the buffers of timing
+repair, with 40 macros in ``isl_stream_id``, one in ``isl_dma``, four in
+``isl_stats`` and 72 in ``isl_lat_corr``. The units ``isl_event_lane``,
+``isl_frer`` and ``isl_trigger_seq`` have not been laid out.
 
 3.5 Netlist simulation
 ----------------------
@@ -977,8 +1000,9 @@ Coverage of failing runs               runs that fail under Verilator alone add 
 Formal proofs                          the receive FIFO and the record lane only, both bounded
                                        (2.4); none for the event lane, FRER, the trigger
                                        sequencers or the capture packer
-Layout of most units                   ``make pnr`` is set up, and only the units of section
-                                       3.4 were laid out
+Layout of four units                   ``isl_port_pipe``, ``isl_event_lane``, ``isl_frer`` and
+                                       ``isl_trigger_seq`` were not laid out, and
+                                       ``isl_event_merger`` and ``isl_lat_corr`` did not close
 Timing of the clock crossings          the one-period bounds of the crossings are in the
                                        constraints, but the top level, where the crossings
                                        are, has not been laid out or timed against them

@@ -128,6 +128,14 @@ reads the flow's reports and the routed netlist is proved equal to the RTL.
 `make pnr-unit UNIT=isl_rx_port` runs one unit. The tools behind these
 steps are listed in `tools/README.rst`.
 
+A unit with many macros also has a settings file of its own
+(`pnr/<unit>.mk`), which sets its die and has `pnr/macro_columns.tcl` place
+the macros. The macros of these units carry all their pins on one side edge,
+so they stand in columns, mirrored in turn, with every pin edge facing a
+channel of cells and the back edges of neighbouring columns abutting. The
+columns follow the macro columns of each RAM, and the unit's pins are kept
+off the left and right die edges, where the outer columns stand.
+
 The following table lists the units that `make pnr` takes, in this order,
 all at full size.
 
@@ -301,8 +309,18 @@ which gives each side of its ports half of the period.
   `isl_event_merger` (64 macros) did not close in two attempts. Both were
   stopped in detailed routing, the second at 25 % core utilization with 7,871
   violations after three passes, 414.6 ps of setup and 16.6 ps of hold slack
-  after global routing. The other units have not been
-  laid out.
+  after global routing. `isl_lat_corr` (72 macros of the same kind, placed
+  in columns) was stopped in detailed routing after one attempt with 7,765
+  violations after five passes, 5,709 of them M4 spacing violations at the
+  pin edges of five of its eight macro columns, and 1.2 ps of setup and
+  9.9 ps of hold slack after global routing. `isl_port_pipe`,
+  `isl_event_lane`, `isl_frer` and `isl_trigger_seq` have not been laid out.
+- A unit's inputs carry a minimum delay of 100 ps against the clock at the
+  pin, while its flops see the clock tree's latency, 337 to 624 ps in the
+  first attempt at `isl_capture_packer`. Hold repair then pads every short
+  input path until it arrives after the tree, and the padding also counts
+  against the 800 ps maximum input delay. That attempt's worst setup path ran
+  from an input through more than 25 hold buffers.
 - Units are laid out alone with the block pins' delays on every port, so a
   combinational path through two units is not timed by any run. The clock
   crossings sit in the top level, which has not been laid out, so their
