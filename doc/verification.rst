@@ -911,7 +911,7 @@ both corners, with the corner of the worst path.
 Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivalence   Result
                                   violations
 ======================  ========  ==========  ===========  ===========  ============  ======
-``isl_rx_port``         14,182    0           240.9 (WC)   14.7 (BC)    proved        closed
+``isl_rx_port``         15,589    0           301.1 (WC)   13.5 (BC)    proved        closed
 ``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
 ``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
 ``isl_time_base``       55,988    0           122.5 (WC)   10.7 (BC)    proved        closed
@@ -922,10 +922,9 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_lat_corr``        245,683   7,765       1.2 (WC)     9.9 (BC)     not run       open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
-``isl_rx_port`` and ``isl_time_base`` were laid out before the receiver's
-split CRC step and the servo's split pair sum were merged, so their rows are
-of the earlier RTL and must be taken again. The other rows are of the current
-RTL.
+``isl_time_base`` was laid out before the servo's split pair sum was merged,
+so its row is of the earlier RTL and must be taken again. The other rows are
+of the current RTL.
 
 The first attempt at ``isl_port_time`` missed hold by 38.4 ps at BC. Its
 outputs leave flops directly, and the stock repair stopped at its buffer limit

@@ -183,7 +183,7 @@ measured each.
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
-| Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 14,182 cells, every net routed, no routing violation, worst setup slack 240.9 ps (WC), worst hold slack 14.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
+| Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 15,589 cells placed, every net routed, no routing violation, worst setup slack 301.1 ps (WC), worst hold slack 13.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
 | Layout of `isl_regs` alone, ASAP7, 2,560 ps, WC and BC | 21,044 cells placed, every net routed, no routing violation, worst setup slack 340.6 ps (WC), worst hold slack 10.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_regs` |
 | Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 91,346 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 133.8 ps (WC), worst hold slack 8.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
 | Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 55,988 cells placed, every net routed, no routing violation, worst setup slack 122.5 ps (WC), worst hold slack 10.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
@@ -304,8 +304,8 @@ which gives each side of its ports half of the period.
 - Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
   `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and `isl_stats`
   have been laid out and closed.
-  The `isl_rx_port` and `isl_time_base` figures are of the RTL before the
-  receiver's split CRC step and the servo's split pair sum.
+  The `isl_time_base` figures are of the RTL before the servo's split pair
+  sum.
   `isl_event_merger` (64 macros) did not close in two attempts. Both were
   stopped in detailed routing, the second at 25 % core utilization with 7,871
   violations after three passes, 414.6 ps of setup and 16.6 ps of hold slack
