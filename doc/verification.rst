@@ -914,7 +914,7 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_rx_port``         15,589    0           301.1 (WC)   13.5 (BC)    proved        closed
 ``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
 ``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
-``isl_time_base``       55,988    0           122.5 (WC)   10.7 (BC)    proved        closed
+``isl_time_base``       54,985    0           131.6 (WC)   11.2 (BC)    proved        closed
 ``isl_dma``             91,346    0           133.8 (WC)   8.5 (BC)     proved        closed
 ``isl_regs``            21,044    0           340.6 (WC)   10.5 (BC)    proved        closed
 ``isl_stats``           105,499   0           101.1 (WC)   17.0 (BC)    proved        closed
@@ -922,9 +922,10 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_lat_corr``        245,683   7,765       1.2 (WC)     9.9 (BC)     not run       open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
-``isl_time_base`` was laid out before the servo's split pair sum was merged,
-so its row is of the earlier RTL and must be taken again. The other rows are
-of the current RTL.
+``isl_rx_port``, ``isl_time_base``, ``isl_stats`` and ``isl_lat_corr`` were
+laid out on the current RTL, with the receiver's split CRC step and the
+servo's split pair sum. The other rows are of the RTL at the time of their
+runs.
 
 The first attempt at ``isl_port_time`` missed hold by 38.4 ps at BC. Its
 outputs leave flops directly, and the stock repair stopped at its buffer limit

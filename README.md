@@ -186,7 +186,7 @@ measured each.
 | Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 15,589 cells placed, every net routed, no routing violation, worst setup slack 301.1 ps (WC), worst hold slack 13.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
 | Layout of `isl_regs` alone, ASAP7, 2,560 ps, WC and BC | 21,044 cells placed, every net routed, no routing violation, worst setup slack 340.6 ps (WC), worst hold slack 10.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_regs` |
 | Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 91,346 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 133.8 ps (WC), worst hold slack 8.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
-| Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 55,988 cells placed, every net routed, no routing violation, worst setup slack 122.5 ps (WC), worst hold slack 10.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
+| Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 54,985 cells placed, every net routed, no routing violation, worst setup slack 131.6 ps (WC), worst hold slack 11.2 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
 | Layout of `isl_stream_id` alone, ASAP7, 2,560 ps, WC and BC | 80,825 cells placed with 40 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 69.0 ps (WC), worst hold slack 12.6 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stream_id` |
 | Layout of `isl_stats` alone, ASAP7, 2,560 ps, WC and BC | 105,499 cells placed with 4 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 101.1 ps (WC), worst hold slack 17.0 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stats` |
 | Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,851 cells, every net routed, no routing violation, worst setup slack 361.6 ps (WC), worst hold slack 16.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
@@ -304,8 +304,6 @@ which gives each side of its ports half of the period.
 - Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
   `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and `isl_stats`
   have been laid out and closed.
-  The `isl_time_base` figures are of the RTL before the servo's split pair
-  sum.
   `isl_event_merger` (64 macros) did not close in two attempts. Both were
   stopped in detailed routing, the second at 25 % core utilization with 7,871
   violations after three passes, 414.6 ps of setup and 16.6 ps of hold slack
