@@ -920,6 +920,7 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_stats``           105,499   0           101.1 (WC)   17.0 (BC)    proved        closed
 ``isl_event_merger``    60,266    7,871       414.6 (WC)   16.6 (BC)    not run       open
 ``isl_lat_corr``        245,683   7,765       1.2 (WC)     9.9 (BC)     not run       open
+``isl_capture_packer``  246,427   0           -44.0 (WC)   15.2 (BC)    proved        open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
 ``isl_rx_port``, ``isl_time_base``, ``isl_stats`` and ``isl_lat_corr`` were
@@ -957,13 +958,26 @@ the others. The row gives the violations of the last pass and the slack
 after global routing. The unit is listed as not closed. ``isl_event_merger``
 uses the same macro and may fail for the same reason.
 
+``isl_capture_packer`` did not close in two attempts. The first, with the
+flow's own macro placement in a die of 510 by 510 um, routed every net with
+no violation and its netlist was proved equal to the RTL, but it missed setup
+by 44.0 ps at WC (181.0 ps in total). The clock tree's latency was 337 to
+624 ps, and hold repair padded the short input paths with about 106,000
+buffers. The worst path ran from the input ``dma_error`` through more than 25
+of them. The second attempt put the 32 macros in eight columns of four
+(``pnr/isl_capture_packer.mk``) at 55 % utilization, in a die of 435 by
+435 um, to shorten the tree. Its latency was still 283 to 578 ps, and hold
+repair after global routing found the rows full where its buffers had to go.
+It was stopped there, with 227 tracks of overflow. The row gives the first
+attempt.
+
 ``isl_port_pipe`` was not laid out. Its floorplan settings
 (``pnr/isl_port_pipe.mk``, five columns of four RAM macros) are in place, but
 at about 170,000 cells before repair it was not run in this release.
 
 The cell counts are those placed, with tap cells and the buffers of timing
 repair, with 40 macros in ``isl_stream_id``, one in ``isl_dma``, four in
-``isl_stats`` and 72 in ``isl_lat_corr``. The units ``isl_event_lane``,
+``isl_stats``, 72 in ``isl_lat_corr`` and 32 in ``isl_capture_packer``. The units ``isl_event_lane``,
 ``isl_frer`` and ``isl_trigger_seq`` have not been laid out.
 
 3.5 Netlist simulation
@@ -1002,7 +1016,8 @@ Formal proofs                          the receive FIFO and the record lane only
                                        sequencers or the capture packer
 Layout of four units                   ``isl_port_pipe``, ``isl_event_lane``, ``isl_frer`` and
                                        ``isl_trigger_seq`` were not laid out, and
-                                       ``isl_event_merger`` and ``isl_lat_corr`` did not close
+                                       ``isl_event_merger``, ``isl_lat_corr`` and
+                                       ``isl_capture_packer`` did not close
 Timing of the clock crossings          the one-period bounds of the crossings are in the
                                        constraints, but the top level, where the crossings
                                        are, has not been laid out or timed against them

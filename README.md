@@ -311,7 +311,11 @@ which gives each side of its ports half of the period.
   in columns) was stopped in detailed routing after one attempt with 7,765
   violations after five passes, 5,709 of them M4 spacing violations at the
   pin edges of five of its eight macro columns, and 1.2 ps of setup and
-  9.9 ps of hold slack after global routing. `isl_port_pipe`,
+  9.9 ps of hold slack after global routing. `isl_capture_packer` did not
+  close in two attempts. The first routed clean, with its netlist proved
+  equal to the RTL, but missed setup by 44.0 ps at WC (181.0 ps in total),
+  with 15.2 ps of hold slack. The second, with its macros in columns in a
+  smaller die, was stopped in the repair after global routing. `isl_port_pipe`,
   `isl_event_lane`, `isl_frer` and `isl_trigger_seq` have not been laid out.
 - A unit's inputs carry a minimum delay of 100 ps against the clock at the
   pin, while its flops see the clock tree's latency, 337 to 624 ps in the
