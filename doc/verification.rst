@@ -923,8 +923,8 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_capture_packer``  246,427   0           -44.0 (WC)   15.2 (BC)    proved        open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
-``isl_rx_port``, ``isl_time_base``, ``isl_stats`` and ``isl_lat_corr`` were
-laid out on the current RTL, with the receiver's split CRC step and the
+``isl_rx_port``, ``isl_time_base``, ``isl_stats``, ``isl_lat_corr`` and
+``isl_capture_packer`` were laid out on the current RTL, with the receiver's split CRC step and the
 servo's split pair sum. The other rows are of the RTL at the time of their
 runs.
 
@@ -969,7 +969,8 @@ of them. The second attempt put the 32 macros in eight columns of four
 435 um, to shorten the tree. Its latency was still 283 to 578 ps, and hold
 repair after global routing found the rows full where its buffers had to go.
 It was stopped there, with 227 tracks of overflow. The row gives the first
-attempt.
+attempt, while ``make pnr-unit UNIT=isl_capture_packer`` now takes the
+settings of the second.
 
 ``isl_port_pipe`` was not laid out. Its floorplan settings
 (``pnr/isl_port_pipe.mk``, five columns of four RAM macros) are in place, but
