@@ -911,19 +911,22 @@ both corners, with the corner of the worst path.
 Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivalence   Result
                                   violations
 ======================  ========  ==========  ===========  ===========  ============  ======
-``isl_rx_port``         14,182    0           240.9 (WC)   14.7 (BC)    proved        closed
+``isl_rx_port``         15,589    0           301.1 (WC)   13.5 (BC)    proved        closed
 ``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
 ``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
-``isl_time_base``       55,988    0           122.5 (WC)   10.7 (BC)    proved        closed
+``isl_time_base``       54,985    0           131.6 (WC)   11.2 (BC)    proved        closed
 ``isl_dma``             91,346    0           133.8 (WC)   8.5 (BC)     proved        closed
 ``isl_regs``            21,044    0           340.6 (WC)   10.5 (BC)    proved        closed
+``isl_stats``           105,499   0           101.1 (WC)   17.0 (BC)    proved        closed
 ``isl_event_merger``    60,266    7,871       414.6 (WC)   16.6 (BC)    not run       open
+``isl_lat_corr``        245,683   7,765       1.2 (WC)     9.9 (BC)     not run       open
+``isl_capture_packer``  246,427   0           -44.0 (WC)   15.2 (BC)    proved        open
 ======================  ========  ==========  ===========  ===========  ============  ======
 
-``isl_rx_port`` and ``isl_time_base`` were laid out before the receiver's
-split CRC step and the servo's split pair sum were merged, so their rows are
-of the earlier RTL and must be taken again. The other rows are of the current
-RTL.
+``isl_rx_port``, ``isl_time_base``, ``isl_stats``, ``isl_lat_corr`` and
+``isl_capture_packer`` were laid out on the current RTL, with the receiver's split CRC step and the
+servo's split pair sum. The other rows are of the RTL at the time of their
+runs.
 
 The first attempt at ``isl_port_time`` missed hold by 38.4 ps at BC. Its
 outputs leave flops directly, and the stock repair stopped at its buffer limit
@@ -937,10 +940,46 @@ attempt was stopped in detailed routing with 6,135 violations after five
 passes. The second attempt, at 25 % core utilization (``PNR_SETTINGS``), cut
 the overflow to 407 tracks but still had 7,871 violations after three passes,
 when it was stopped. Its row gives that attempt, with the slack after global
-routing. The unit is listed as not closed. The cell counts are those placed, with tap cells
-and the buffers of timing repair, with 40 macros in ``isl_stream_id`` and one
-in ``isl_dma``. The
-other units of the list in the README were not laid out yet.
+routing. The unit is listed as not closed.
+
+``isl_lat_corr`` was laid out once, with its 72 register-file macros in the
+columns of ``pnr/macro_columns.tcl`` (eight columns of nine, one per lane bank
+or histogram macro column) in a core of 340 by 312 um. Its global route left
+767 tracks of overflow, with the worst gcells in the middle of the channel
+beside the first lane's banks. Detailed routing was stopped after five passes
+with 7,765 violations. Of these, 5,709 were M4 spacing violations between
+wires and the fixed shapes at the pin edges of five of the eight columns, and
+their number did not change from pass to pass. The pin edges of the other
+three columns had none. Two columns that face the same channel differ in
+this way, so the violations depend on the column and not only on the
+crowding of its channel. Their cause was not found, and no alignment of the
+columns to the routing tracks was seen to separate the clean columns from
+the others. The row gives the violations of the last pass and the slack
+after global routing. The unit is listed as not closed. ``isl_event_merger``
+uses the same macro and may fail for the same reason.
+
+``isl_capture_packer`` did not close in two attempts. The first, with the
+flow's own macro placement in a die of 510 by 510 um, routed every net with
+no violation and its netlist was proved equal to the RTL, but it missed setup
+by 44.0 ps at WC (181.0 ps in total). The clock tree's latency was 337 to
+624 ps, and hold repair padded the short input paths with about 106,000
+buffers. The worst path ran from the input ``dma_error`` through more than 25
+of them. The second attempt put the 32 macros in eight columns of four
+(``pnr/isl_capture_packer.mk``) at 55 % utilization, in a die of 435 by
+435 um, to shorten the tree. Its latency was still 283 to 578 ps, and hold
+repair after global routing found the rows full where its buffers had to go.
+It was stopped there, with 227 tracks of overflow. The row gives the first
+attempt, while ``make pnr-unit UNIT=isl_capture_packer`` now takes the
+settings of the second.
+
+``isl_port_pipe`` was not laid out. Its floorplan settings
+(``pnr/isl_port_pipe.mk``, five columns of four RAM macros) are in place, but
+at about 170,000 cells before repair it was not run in this release.
+
+The cell counts are those placed, with tap cells and the buffers of timing
+repair, with 40 macros in ``isl_stream_id``, one in ``isl_dma``, four in
+``isl_stats``, 72 in ``isl_lat_corr`` and 32 in ``isl_capture_packer``. The units ``isl_event_lane``,
+``isl_frer`` and ``isl_trigger_seq`` have not been laid out.
 
 3.5 Netlist simulation
 ----------------------
@@ -976,8 +1015,10 @@ Coverage of failing runs               runs that fail under Verilator alone add 
 Formal proofs                          the receive FIFO and the record lane only, both bounded
                                        (2.4); none for the event lane, FRER, the trigger
                                        sequencers or the capture packer
-Layout of most units                   ``make pnr`` is set up, and only the units of section
-                                       3.4 were laid out
+Layout of four units                   ``isl_port_pipe``, ``isl_event_lane``, ``isl_frer`` and
+                                       ``isl_trigger_seq`` were not laid out, and
+                                       ``isl_event_merger``, ``isl_lat_corr`` and
+                                       ``isl_capture_packer`` did not close
 Timing of the clock crossings          the one-period bounds of the crossings are in the
                                        constraints, but the top level, where the crossings
                                        are, has not been laid out or timed against them

@@ -128,6 +128,14 @@ reads the flow's reports and the routed netlist is proved equal to the RTL.
 `make pnr-unit UNIT=isl_rx_port` runs one unit. The tools behind these
 steps are listed in `tools/README.rst`.
 
+A unit with many macros also has a settings file of its own
+(`pnr/<unit>.mk`), which sets its die and has `pnr/macro_columns.tcl` place
+the macros. The macros of these units carry all their pins on one side edge,
+so they stand in columns, mirrored in turn, with every pin edge facing a
+channel of cells and the back edges of neighbouring columns abutting. The
+columns follow the macro columns of each RAM, and the unit's pins are kept
+off the left and right die edges, where the outer columns stand.
+
 The following table lists the units that `make pnr` takes, in this order,
 all at full size.
 
@@ -175,11 +183,12 @@ measured each.
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
-| Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 14,182 cells, every net routed, no routing violation, worst setup slack 240.9 ps (WC), worst hold slack 14.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
+| Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 15,589 cells placed, every net routed, no routing violation, worst setup slack 301.1 ps (WC), worst hold slack 13.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
 | Layout of `isl_regs` alone, ASAP7, 2,560 ps, WC and BC | 21,044 cells placed, every net routed, no routing violation, worst setup slack 340.6 ps (WC), worst hold slack 10.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_regs` |
 | Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 91,346 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 133.8 ps (WC), worst hold slack 8.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
-| Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 55,988 cells placed, every net routed, no routing violation, worst setup slack 122.5 ps (WC), worst hold slack 10.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
+| Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 54,985 cells placed, every net routed, no routing violation, worst setup slack 131.6 ps (WC), worst hold slack 11.2 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
 | Layout of `isl_stream_id` alone, ASAP7, 2,560 ps, WC and BC | 80,825 cells placed with 40 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 69.0 ps (WC), worst hold slack 12.6 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stream_id` |
+| Layout of `isl_stats` alone, ASAP7, 2,560 ps, WC and BC | 105,499 cells placed with 4 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 101.1 ps (WC), worst hold slack 17.0 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stats` |
 | Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,851 cells, every net routed, no routing violation, worst setup slack 361.6 ps (WC), worst hold slack 16.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
 | Top-level smoke test on the whole-design netlist | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
 | Whole-design netlist from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
@@ -277,7 +286,9 @@ which gives each side of its ports half of the period.
   A later `make synth` run with the one-period crossing bounds in place of the
   clock-group cut missed the core clock by 230 ps on a path between the gate
   mirrors of ports 0 and 1, where synthesis had shared equal registers of two
-  port pipes. That run's figures are not in the table above.
+  port pipes. That run's figures are not in the table above. Synthesis now
+  keeps the borders of the port pipes, so that no register is shared by two
+  of them, but `make synth` has not been run since.
 - `make coverage` fails. 6 of the test plan's 89 cover points are not hit
   (builder drop markers and their source, PT_GATE in frame records, two list
   changes inside an mPacket and filtered capture), because the gate, drop and
@@ -291,15 +302,27 @@ which gives each side of its ports half of the period.
   aims at. Coverage (25 minutes), the mutants and their equivalence runs (19
   minutes each) and the formal proofs (18 minutes) run side by side at the end.
 - Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
-  `isl_regs`, `isl_stream_id`, `isl_time_base` and `isl_dma` have been laid
-  out and closed.
-  The `isl_rx_port` and `isl_time_base` figures are of the RTL before the
-  receiver's split CRC step and the servo's split pair sum.
+  `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and `isl_stats`
+  have been laid out and closed.
   `isl_event_merger` (64 macros) did not close in two attempts. Both were
   stopped in detailed routing, the second at 25 % core utilization with 7,871
   violations after three passes, 414.6 ps of setup and 16.6 ps of hold slack
-  after global routing. The other units have not been
-  laid out.
+  after global routing. `isl_lat_corr` (72 macros of the same kind, placed
+  in columns) was stopped in detailed routing after one attempt with 7,765
+  violations after five passes, 5,709 of them M4 spacing violations at the
+  pin edges of five of its eight macro columns, and 1.2 ps of setup and
+  9.9 ps of hold slack after global routing. `isl_capture_packer` did not
+  close in two attempts. The first routed clean, with its netlist proved
+  equal to the RTL, but missed setup by 44.0 ps at WC (181.0 ps in total),
+  with 15.2 ps of hold slack. The second, with its macros in columns in a
+  smaller die, was stopped in the repair after global routing. `isl_port_pipe`,
+  `isl_event_lane`, `isl_frer` and `isl_trigger_seq` have not been laid out.
+- A unit's inputs carry a minimum delay of 100 ps against the clock at the
+  pin, while its flops see the clock tree's latency, 337 to 624 ps in the
+  first attempt at `isl_capture_packer`. Hold repair then pads every short
+  input path until it arrives after the tree, and the padding also counts
+  against the 800 ps maximum input delay. That attempt's worst setup path ran
+  from an input through more than 25 hold buffers.
 - Units are laid out alone with the block pins' delays on every port, so a
   combinational path through two units is not timed by any run. The clock
   crossings sit in the top level, which has not been laid out, so their
