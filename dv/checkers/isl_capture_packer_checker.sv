@@ -255,6 +255,72 @@ module isl_capture_packer_checker (
         isl_capture_packer.act_go && isl_capture_packer.action == 3'd3
         && isl_capture_packer.mk_at_start |-> !isl_capture_packer.open);
 
+    // =========================================================================
+    // Records taken in lane order, each placed or dropped once
+    // =========================================================================
+    // The planner takes the lane's records in the order the lane gave them,
+    // and places or drops each one it takes.
+    logic [24:0] lane_records[$];
+    logic [24:0] lane_head;
+    wire         lane_record_in = s_item_valid && s_item_ready && s_item_kind == 2'd0;
+    wire         plan_record = isl_capture_packer.c_take && isl_capture_packer.c_kind == 2'd0;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            lane_records.delete();
+        end else begin
+            if (plan_record) begin
+                a_record_expected : assert (lane_records.size() != 0);
+                if (lane_records.size() != 0) begin
+                    lane_head = lane_records.pop_front();
+                    a_record_in_order :
+                    assert (lane_head == {isl_capture_packer.c_port, isl_capture_packer.c_addr,
+                                          isl_capture_packer.c_len});
+                end
+            end
+            if (lane_record_in) lane_records.push_back({s_item_port, s_item_addr, s_item_len});
+        end
+    end
+
+    a_take_placed_or_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.c_take |-> isl_capture_packer.action == 3'd4 || isl_capture_packer.action == 3'd5);
+
+    // =========================================================================
+    // Drop ledger
+    // =========================================================================
+    // Every drop marker counts exactly what was dropped since the previous
+    // one: one record of its own size for each dropped item, what a dropped
+    // builder marker counted beyond that, and the records that a DMA error
+    // took from staging.
+    logic [31:0] owed_records;
+    logic [31:0] owed_octets;
+    wire  [63:0] op_word0 = isl_capture_packer.op_data[27+:64];
+    wire  [63:0] op_word2 = isl_capture_packer.op_data[27+128+:64];
+    wire         marker_push = isl_capture_packer.op_push && isl_capture_packer.op_data[1:0] == 2'd1 &&
+                               op_word0[19:16] == 4'd2;
+    wire         item_dropped = isl_capture_packer.act_go && isl_capture_packer.action == 3'd5;
+    wire  [31:0] owed_records_now = marker_push ? 32'd0 : owed_records;
+    wire  [31:0] owed_octets_now = marker_push ? 32'd0 : owed_octets;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            owed_records <= 32'd0;
+            owed_octets  <= 32'd0;
+        end else begin
+            owed_records <= owed_records_now + 32'(item_dropped) +
+                (isl_capture_packer.probe_valid ? isl_capture_packer.probe_records : 32'd0) +
+                (isl_capture_packer.err_counted ? isl_capture_packer.err_records : 32'd0);
+            owed_octets <= owed_octets_now + (item_dropped ? isl_capture_packer.drop_octets : 32'd0) +
+                (isl_capture_packer.probe_valid ? isl_capture_packer.probe_octets : 32'd0) +
+                (isl_capture_packer.err_counted ? isl_capture_packer.err_octets : 32'd0);
+        end
+    end
+
+    a_marker_counts_drops :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        marker_push |-> op_word2 == {owed_octets, owed_records} && owed_records != 32'd0);
+
 endmodule
 
 bind isl_capture_packer isl_capture_packer_checker u_checker (.*);
