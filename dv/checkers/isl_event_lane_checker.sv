@@ -52,7 +52,14 @@ module isl_event_lane_out_checker (
     input logic [             `ISL_EVL_SOURCES-1:0] m_ev_valid,
     input logic [`ISL_EVL_SOURCES*`ISL_EV_W-1:0]    m_ev_data,
     input logic                                      m_wm_valid,
-    input logic [                   `ISL_EVC_W-1:0] m_wm_data
+    input logic [                   `ISL_EVC_W-1:0] m_wm_data,
+    input logic [                  `ISL_PORTS-1:0] s_ev_valid,
+    input logic [       `ISL_PORTS*`ISL_EV_W-1:0] s_ev_data,
+    input logic                                      s_tin_valid,
+    input logic [                     `ISL_EV_W-1:0] s_tin_data,
+    input logic [             `ISL_EVL_SOURCES-1:0] drop_pulse,
+    input logic [             `ISL_EVL_SOURCES-1:0] late_pulse,
+    input logic [                  `ISL_TIME_W-1:0] bound_time
 );
 
   localparam S = `ISL_EVL_SOURCES;
@@ -130,6 +137,144 @@ module isl_event_lane_out_checker (
   a_token_bit :
   assert property (@(posedge clk) disable iff (!rst_n) m_wm_valid |-> m_wm_data[`ISL_EV_WM])
   else $error("token without its WM bit");
+
+  // =========================================================================
+  // Every event leaves once, in its own source's order
+  // =========================================================================
+  // An output event is matched against the oldest queued event of its source
+  // (the port field, or source 4 when a trigger-input bit is set). The lane
+  // may raise the time and set the late flag, and changes nothing else.
+  typedef struct packed {
+    logic [EW-1:0] data;
+    logic [2:0]    src;
+    logic          late;
+    logic [31:0]   arrival;
+  } lane_entry_t;
+
+  lane_entry_t         queued[S][$];
+  logic [31:0]         cycle;
+  lane_entry_t         oldest;
+  logic [EW-1:0]       out_word;
+  logic [EW-1:0]       in_word;
+  logic [2:0]          out_src;
+
+  function automatic logic [EW-1:0] fixed_part(input logic [EW-1:0] word);
+    fixed_part = word;
+    fixed_part[`ISL_EV_TIME] = '0;
+    fixed_part[`ISL_EV_LATE] = 1'b0;
+  endfunction
+
+  function automatic logic [2:0] source_of(input logic [EW-1:0] word);
+    source_of = (word[`ISL_EV_TIN] != '0) ? 3'd4 : {1'b0, word[`ISL_EV_PORT]};
+  endfunction
+
+  // Key order: time, then source
+  function automatic logic key_before(input logic [`ISL_TIME_W-1:0] a_time, input logic [2:0] a_src,
+                                      input logic [`ISL_TIME_W-1:0] b_time, input logic [2:0] b_src);
+    key_before = (a_time < b_time) || (a_time == b_time && a_src < b_src);
+  endfunction
+
+  logic [`ISL_TIME_W-1:0] key_last_time;
+  logic [2:0]             key_last_src;
+  logic                   key_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < S; q++) queued[q].delete();
+      key_seen = 1'b0;
+    end else begin
+      // output side first, as an event leaves two cycles after its arrival at the earliest
+      for (int k = 0; k < S; k++) begin
+        if (m_ev_valid[k]) begin
+          out_word = m_ev_data[k*EW+:EW];
+          out_src  = source_of(out_word);
+          a_event_queued : assert (queued[out_src].size() != 0)
+          else $error("lane presented an event that was not queued, source %0d", out_src);
+          if (queued[out_src].size() != 0) begin
+            oldest = queued[out_src].pop_front();
+            a_event_in_order : assert (fixed_part(oldest.data) == fixed_part(out_word))
+            else $error("lane presented source %0d out of its order", out_src);
+            a_time_kept : assert (out_word[`ISL_EV_LATE] ||
+                                  out_word[`ISL_EV_TIME] == oldest.data[`ISL_EV_TIME])
+            else $error("lane changed the time of an event not marked late");
+          end
+          a_key_order : assert (!key_seen || !key_before(out_word[`ISL_EV_TIME], out_src,
+                                                         key_last_time, key_last_src))
+          else $error("lane output below the key of an earlier output");
+          key_seen      = 1'b1;
+          key_last_time = out_word[`ISL_EV_TIME];
+          key_last_src  = out_src;
+        end
+      end
+      for (int q = 0; q < `ISL_PORTS; q++) begin
+        if (s_ev_valid[q] && !drop_pulse[q]) begin
+          in_word = s_ev_data[q*EW+:EW];
+          queued[q].push_back('{data: in_word, src: 3'(q), late: late_pulse[q], arrival: cycle});
+        end
+      end
+      if (s_tin_valid && !drop_pulse[S-1]) begin
+        in_word = '0;
+        in_word[`ISL_EVC_W-1:0] = s_tin_data[`ISL_EVC_W-1:0];
+        queued[S-1].push_back('{data: in_word, src: 3'(S - 1), late: late_pulse[S-1], arrival: cycle});
+      end
+    end
+  end
+
+  // =========================================================================
+  // Due events leave unless an event ahead of them leaves
+  // =========================================================================
+  // An on-time event whose time lies at or below the bound of decision cycle
+  // k - 2, and that arrived before that cycle, is presented in cycle k, or an
+  // event ahead of it (a lower key, or an earlier event of its own source) is
+  // presented in cycle k.
+  logic [`ISL_TIME_W-1:0] bound_past1;
+  logic [`ISL_TIME_W-1:0] bound_past2;
+  logic                   due_ok;
+  logic                   shown;
+  logic                   ahead;
+  logic [EW-1:0]          slot_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 32'd0;
+    end else begin
+      cycle <= cycle + 32'd1;
+    end
+    bound_past1 <= bound_time;
+    bound_past2 <= bound_past1;
+  end
+
+  int shown_count[S];
+
+  always_comb begin
+    due_ok = 1'b1;
+    for (int q = 0; q < S; q++) shown_count[q] = 0;
+    for (int k = 0; k < S; k++) begin
+      if (m_ev_valid[k]) shown_count[source_of(m_ev_data[k*EW+:EW])]++;
+    end
+    for (int q = 0; q < S; q++) begin
+      for (int e = 0; e < queued[q].size(); e++) begin
+        if (!queued[q][e].late && queued[q][e].arrival + 32'd3 <= cycle &&
+            bound_past2 >= queued[q][e].data[`ISL_EV_TIME]) begin
+          shown = e < shown_count[q];
+          ahead = e > 0 && shown_count[q] > 0;
+          for (int k = 0; k < S; k++) begin
+            slot_word = m_ev_data[k*EW+:EW];
+            if (m_ev_valid[k] && source_of(slot_word) != q[2:0] &&
+                key_before(slot_word[`ISL_EV_TIME], source_of(slot_word),
+                           queued[q][e].data[`ISL_EV_TIME], q[2:0])) begin
+              ahead = 1'b1;
+            end
+          end
+          if (!shown && !ahead) due_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_due_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n || cycle < 32'd6) due_ok)
+  else $error("lane held a due event while no event ahead of it left");
 
 endmodule
 
