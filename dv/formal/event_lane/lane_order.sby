@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_verilog -defer -sv -formal -I. isl_defs.vh isl_event_lane.vh lane_ram.v isl_evl_fifo.v isl_evl_regs.v isl_event_lane.v
+read_verilog -defer -sv -formal -I. lane_order.sv
+prep -top lane_order
+
+[files]
+../../../rtl/include/isl_defs.vh
+../../../rtl/include/isl_event_lane.vh
+lane_ram.v
+../../../rtl/isl_evl_fifo.v
+../../../rtl/isl_evl_regs.v
+../../../rtl/isl_event_lane.v
+lane_order.sv
