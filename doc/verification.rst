@@ -505,6 +505,32 @@ Proof                      Property                                         Size
                            after the fire time, and in no other cycle
 ``trigger_seq-``           the depth of ``chain_fire`` reaches an edge, a   cover, 10 cycles
 ``chain_reach``            late edge and a second firing after a new arm
+``capture_packer-``        the n-th record of the lane is the n-th record   whole unit, staging rows
+``packer_count``           the planner takes, with its port, address and    free, DMA error held low,
+                           length; every record taken is placed (a copy     bounded to 12 cycles
+                           of its address and length goes to the copier)
+                           or dropped, never both; every drop marker
+                           counts exactly the items dropped since the
+                           previous marker and what dropped builder
+                           markers counted, and is never empty
+``capture_packer-``        the depth of ``packer_count`` reaches a placed   cover, 12 cycles
+``packer_reach``           record, a marker counting two drops with the
+                           tagged record, and a buffer close
+``event_lane-``            keys (time, then source) never decrease across   port 0 and the trigger
+``lane_order``             and within output cycles; slots fill from slot   inputs deliver, LATCOMP
+                           0; no event lies below the token of its cycle    free, bounded to 8 cycles
+                           or an earlier token, and tokens never decrease;
+                           every source's events leave in its own order,
+                           none twice and none not given
+``event_lane-lane_due``    with LATCOMP at 0 and every event on time and    as ``lane_order``,
+                           in order within its source: from cycle c + 3     bounded to 9 cycles
+                           on, every cycle that does not present a due
+                           event presents an event ahead of it
+``event_lane-``            the depth of ``lane_order`` reaches four slots   cover, 8 cycles
+``lane_order_reach``       in one cycle and a late event in slot 1
+``event_lane-lane_reach``  the depth of ``lane_due`` reaches four slots in  cover, 9 cycles
+                           one cycle and the tagged event presented three
+                           cycles after it falls due
 =========================  ===============================================  ==========================
 
 The FIFO harness runs the write clock at one toggle per step and the read
@@ -559,7 +585,96 @@ firings. The solver takes about five minutes of processor time for the 14
 cycles and 4 minutes for the cover, because every stage term and both 660-bit
 configuration views are free.
 
-No proof is written yet for the event lane, FRER or the capture packer.
+The capture packer proof ``capture_packer-packer_count`` drives the whole
+unit, with its intake, planner, copier and staging writer, at its ports. The
+lane items, trigger notices, steps, configuration, the DMA's ready, running
+and done signals and the record buffers' ready are free in every cycle. The
+harness keeps three rules of the neighbours: the lane gives RECORD and STEP
+items only, a record buffer returns one line for every read it took, after any
+delay, and the DMA frees committed lines in order and reports a buffer done
+only after taking its close. The staging RAM is replaced by a model with free
+read data, because the proof follows records and markers into the copier and
+not the data read back. Every word returned from a record buffer is one free
+word with bits 27:20 clear and bits 15:0 not all zero, so that a dropped
+builder marker read back counts from 1 to 2^18 records, and times carry eight
+free bits at a grain of 1 ns. The DMA error input is held low. An error turns
+records already in staging into counted ones, which the unit test checks.
+
+The harness reads the planner's action and its operation to the copier by
+hierarchical reference, which the SystemVerilog reader of the proof tool
+accepts. One record, at a free place in the lane's sequence, is tagged. The
+proof asserts that the planner takes it as the record of the same place, with its
+port, address and length, that no record is taken beyond those given, and
+that a placed tagged record becomes a copy operation with its address and
+length. A ledger adds one record and its octets for every item dropped, and
+the counts of a dropped builder marker once the copier has read it. Every drop
+marker given to the copier must carry exactly the ledger's counts, which are
+then cleared, and must count at least one record. With the ledger cleared only
+at a marker, every drop is counted in exactly one marker. The bound checker
+states the same rules as concurrent assertions, with the DMA error's records
+in the ledger, and the unit test runs them. With the marker's count left
+uncleared in a copy of the unit, the proof fails at cycle 6 and the unit test
+fails on the checker. ``capture_packer-packer_reach`` places the tagged record
+at cycle 5, writes a marker that counts two drops with the tagged record at
+cycle 6 and gives a close of two records at cycle 8. The 12 cycles take about
+four minutes. That every dropped item is eventually counted is not proved,
+because a marker can wait while capture is stopped.
+
+The event lane proofs drive ``isl_event_lane`` at its ports with the
+specification's lag. Each event carries its source and its index within the
+source in the comparator field, which the lane carries unchanged, and every
+field other than the time is zero. An event's time lies from 128 ns below to
+120 ns above the core time of the cycle before its arrival, at a grain of
+8 ns, so events on time, below the bound and after the core time all occur,
+and equal times are frequent. The core time starts up to 127 ns below a free multiple of 2^18 ns, so the lane's 34-bit
+keys wrap within the trace for the smallest start and the split of the bound
+at bit 40 is crossed for one start, and it advances by the nominal period in
+every cycle. With a start free in all its bits, the solver had not finished
+the first cycle of output after ten minutes. The reset is held for the first
+two cycles. With a one-cycle reset the proof finds the first cycle's bound
+taken from the lag before reset, which lets a far event in as on time. Every
+reset reaches the lane through a three-flop synchronizer, so it always lasts
+longer. The queues are 32 deep, and the payload banks are replaced by a model
+of the RAM wrapper's contract (registered read, the old word when a read and
+a write meet).
+
+Only port 0 and the trigger inputs deliver, so at most four events leave in
+a cycle and the limit of five is not reached. With three or five sources the
+solver had not finished the first cycle of output after ten minutes. The
+first events leave in cycle 7, after the two reset cycles and the lane's
+three warm-up cycles. ``lane_order`` is bounded to 8 cycles, so it checks one
+output cycle, and its rules across cycles (keys and tokens against earlier
+cycles) are not exercised. Its run to 9 cycles had not finished the second
+output cycle after seven minutes. ``lane_due`` is bounded to 9 cycles and
+checks its rule in cycles 7 and 8, and its run to 10 cycles had not finished
+after nine minutes.
+
+``lane_order`` leaves LATCOMP free, so the lag rises and falls during the
+trace. ``lane_due`` fixes LATCOMP at 0 and the lag at ``L_evt``, and takes every event
+on time and in time order within its source, the rules of normal operation.
+It tags one event of any source and index. From the third cycle after the
+first cycle ``c`` whose core time is at or after its time plus ``L_evt``,
+every cycle that does not present it must present an event ahead of it: a
+lower key, or an earlier event of its own source. The wait is therefore at
+most one cycle for each event ahead of it. This is the due bound that the
+proof states. The tagged event arrives two or more cycles after the reset
+ends. The lane releases nothing in its first three cycles after reset, and
+with the tag allowed to arrive in the first cycle the proof finds it not yet
+presented at ``c + 3`` with nothing ahead of it, which the specification's
+rule does not allow for. The
+specification's wording, which names only more than five due events of lower
+or equal key and two of its own source, also does not cover a wait behind the
+third queued event of another source, which blocks the candidates after it
+for one cycle. That case was found by reading the release logic, not by a
+run.
+
+The bound checker states the same rules for every source in simulation:
+exactly once in source order against a queue model, key order with the
+source tie-break, and the due rule with the bound of the decision cycle. With
+the order of one source's two candidates swapped in a copy of the lane,
+``lane_order`` fails at cycle 7 and the unit test fails on the checker.
+
+No proof is written yet for FRER.
 
 2.5 Mutants
 -----------
@@ -591,6 +706,14 @@ killed by their test            56
 proved equivalent               4      34, 35, 47, 55
 waived                          4      16, 18, 61, 64
 ==============================  =====  ==========================================
+
+Two of the waived rows rest on rules of a neighbouring unit. Row 64 is proved
+equal in the record close step by PDR, under the assumption that the parser
+result meets every END that closes a record, and row 16 needs the line pool
+rules of the record builder. The record builder checker asserts both rules in
+every test that binds it (``a_end_has_ph``, ``a_pool_begin``, ``a_pool_word``),
+but no proof covers them, so both rows stay waived. These runs were made
+outside the make targets, and ``waivers.txt`` gives each row's runs.
 
 2.6 Coverage
 ------------
@@ -1012,9 +1135,8 @@ Check                                  State
 Coverage with a random start state     the coverage runs start from zeros, because Verilator
                                        would randomize the testbench's variables as well
 Coverage of failing runs               runs that fail under Verilator alone add no data (3.1)
-Formal proofs                          the receive FIFO and the record lane only, both bounded
-                                       (2.4); none for the event lane, FRER, the trigger
-                                       sequencers or the capture packer
+Formal proofs                          every proof is bounded (2.4); the event lane's with two
+                                       of its five sources delivering; none for FRER
 Layout of four units                   ``isl_port_pipe``, ``isl_event_lane``, ``isl_frer`` and
                                        ``isl_trigger_seq`` were not laid out, and
                                        ``isl_event_merger``, ``isl_lat_corr`` and

@@ -196,6 +196,9 @@ measured each.
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
 | Trigger sequencer, one stage chain with free stage terms: at most one firing per arm, trigger edge in the first cycle whose core time is at or after the fire time | no counterexample in 14 cycles, bounded | `make formal-trigger_seq-chain_fire` |
+| Capture packer, whole unit with staging rows free: lane records taken in order, each placed or dropped once, every drop marker counting exactly the drops since the previous one | no counterexample in 12 cycles, bounded, DMA error held low | `make formal-capture_packer-packer_count` |
+| Event lane, port 0 and the trigger inputs delivering, LATCOMP free: keys never decrease, tokens never pass an event, every event once in its source's order | no counterexample in 8 cycles (one output cycle), bounded | `make formal-event_lane-lane_order` |
+| Event lane, LATCOMP at 0, events on time: from cycle c + 3 on, a due event leaves or an event ahead of it leaves | no counterexample in 9 cycles (two output cycles), bounded | `make formal-event_lane-lane_due` |
 | Line and branch points of the RTL, 73 passing runs of the three top-level and 14 unit testbenches under Verilator | lines 96.6 %, branches 95.7 % (target 90 %) | `make coverage` |
 | Cover points of the test plan (`dv/cover/points.txt`) | 83 of 89 hit (target every one) | `make coverage` |
 
@@ -268,10 +271,13 @@ which gives each side of its ports half of the period.
   octets there can hide the one after it.
 - Four mutant rows are waived (`dv/mutants/waivers.txt`), two more than the
   limit of two. Rows 35, 47 and 55 are proved equivalent by `make mutants-equiv`
-  with free inputs, and row 34 from reset, and are not waivers. Row 64 fails an
-  equivalence run with free inputs, row 16 has no equivalence run, row 61 fails
-  a run from reset with free inputs, and the run from reset of row 18 reaches no
-  result.
+  with free inputs, and row 34 from reset, and are not waivers. Row 64 is proved
+  equal in the record close step under the assumption that the parser result
+  meets every END, which the record builder checker asserts in simulation but
+  no proof covers. Row 16 rests on the line pool rules that the same checker
+  asserts, and its assume-guarantee run did not finish. Row 61 fails a run from
+  reset with free inputs, and the runs of row 18, from reset and with eqy, reach
+  no result.
 - The FRER event queue and write-back buffer and the DMA's per-buffer storage
   are flop arrays, not RAM wrappers, because they are read at several places
   in one cycle. The design document's section on flop arrays gives the reason
@@ -327,6 +333,8 @@ which gives each side of its ports half of the period.
   combinational path through two units is not timed by any run. The clock
   crossings sit in the top level, which has not been laid out, so their
   one-period bounds have not been checked in a layout.
-- Formal proofs cover the receive FIFO, the record lane and the trigger
-  sequencer's stage chain, all bounded. The event lane, FRER and the capture
-  packer have none yet.
+- Formal proofs cover the receive FIFO, the record lane, the trigger
+  sequencer's stage chain, the capture packer and the event lane, all bounded.
+  The event lane proofs run with two of its five sources delivering, because
+  the solver did not finish the first output cycle with three or five. FRER
+  has none yet.
