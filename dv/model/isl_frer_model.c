@@ -331,7 +331,13 @@ int isl_frame_end(void)
     case ISL_MP_START:
     case ISL_MP_CONT: {
         int keep = octet_count;
-        if (f->kind == ISL_MP_START || !context_open[p]) {
+
+        /* A continuation with no open frame never completes one (section 17.10) */
+        if (f->kind == ISL_MP_CONT && !context_open[p]) {
+            parse(f, octets, octet_count);
+            break;
+        }
+        if (f->kind == ISL_MP_START) {
             context_len[p] = 0;
             context_first[p] = f->first_ns;
             context_open[p] = 1;
@@ -359,6 +365,22 @@ int isl_frame_end(void)
     }
     frames[frame_total] = *f;
     return frame_total++;
+}
+
+/* An mPacket cut by a port reset: closed as truncated (CHECK 3), and with no
+ * tracker result it completes no frame (section 17.10) */
+void isl_frame_truncate(int index, double last_ns)
+{
+    if (index < 0 || index >= frame_total) return;
+    frames[index].check = 3;
+    frames[index].frame_end = 0;
+    frames[index].last_ns = last_ns;
+}
+
+/* A port reset closes the port's open preemptable frame */
+void isl_frame_port_reset(int port)
+{
+    context_open[port & 3] = 0;
 }
 
 int isl_frame_handle(int index)
@@ -650,6 +672,32 @@ int isl_frer_next_verdict(double after_ns, int mask)
     }
     return -1;
 }
+
+/* Frame end nearest a time, within tol_ns, whose verdict has a bit of mask */
+int isl_frer_verdict_near(double t_ns, double tol_ns, int mask)
+{
+    int best = -1;
+    for (int i = 0; i < lane_total; i++) {
+        const isl_frame_t *f = &frames[lane[i]];
+        if (f->verdict <= 0 || !(f->verdict & mask) || fabs(f->last_ns - t_ns) > tol_ns) continue;
+        if (best < 0 || fabs(f->last_ns - t_ns) < fabs(frames[best].last_ns - t_ns)) best = lane[i];
+    }
+    return best;
+}
+
+/* Frame ends with a verdict bit of mask whose time lies in [from_ns, to_ns) */
+int isl_frer_verdict_count(double from_ns, double to_ns, int mask)
+{
+    int count = 0;
+    for (int i = 0; i < lane_total; i++) {
+        const isl_frame_t *f = &frames[lane[i]];
+        if (f->verdict > 0 && (f->verdict & mask) && f->last_ns >= from_ns && f->last_ns < to_ns)
+            count++;
+    }
+    return count;
+}
+
+int isl_frame_port(int index) { return frames[index].port; }
 
 /* ----------------------------------------------------------------------------
  * Hand-computed cases

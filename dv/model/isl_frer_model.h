@@ -69,6 +69,8 @@ int       isl_sid_live(void);
 void      isl_frame_begin(int port, double first_ns, double last_ns, int kind, int check);
 void      isl_frame_octets(long long octets, int count);
 int       isl_frame_end(void);
+void      isl_frame_port_reset(int port);
+void      isl_frame_truncate(int index, double last_ns);
 int       isl_frame_handle(int index);
 int       isl_frame_class(int index);
 double    isl_frame_time(int index);
@@ -82,6 +84,9 @@ int       isl_frer_candidates(int stream);
 long long isl_frer_expect(int stream, int snap, int candidate, int field);
 int       isl_frer_verdict(int index);
 int       isl_frer_next_verdict(double after_ns, int mask);
+int       isl_frer_verdict_near(double t_ns, double tol_ns, int mask);
+int       isl_frer_verdict_count(double from_ns, double to_ns, int mask);
+int       isl_frame_port(int index);
 int       isl_frer_selftest(void);
 
 /* Fields of isl_frer_expect */

@@ -3,6 +3,7 @@
  * ========================================================================== */
 
 #include "isl_trig_model.h"
+#include "isl_frer_model.h"
 
 #include <math.h>
 #include <stdio.h>
@@ -64,6 +65,14 @@
 #define ARM_SEEN_NS    75.0
 #define ARM_UNSEEN_NS  130.0
 
+/* Decision rule of every event class, FRER verdicts included: the decision
+ * cycle comes at most L_evt + LATCOMP + 2.56 x (cycles + wait) ns after the
+ * event time, with LATCOMP the largest of the four ports. */
+#define L_EVT_NS        68.0
+#define DECIDE_CYCLES   9
+#define DECIDE_WAIT     1
+#define PERIOD_NS       2.56
+
 /* ----------------------------------------------------------------------------
  * State
  * ------------------------------------------------------------------------- */
@@ -77,6 +86,7 @@ typedef struct {
     unsigned gate;
     unsigned pre;
     unsigned tin;
+    int      frer_index;
 } event_t;
 
 typedef struct {
@@ -90,6 +100,8 @@ typedef struct {
     int    source;
     double event;
     double fire;
+    double decide;
+    int    verdict;
 } fire_t;
 
 typedef struct {
@@ -166,6 +178,13 @@ static fire_t     *fires;
 static int         fire_count;
 static int         fire_room;
 
+static double      step_at = INFINITY;
+static double      step_offset;
+static double      latcomp_max;
+static int         decide_cycles = DECIDE_CYCLES;
+static int         decide_wait = DECIDE_WAIT;
+static int         frer_used;
+
 /* Frame being described */
 static int           frame_port;
 static double        frame_first;
@@ -203,6 +222,30 @@ void isl_trig_init(int verbose_level)
     arm_count = 0;
     fire_count = 0;
     sorted = 1;
+    latcomp_max = 0.0;
+    step_at = INFINITY;
+    step_offset = 0.0;
+    decide_cycles = DECIDE_CYCLES;
+    decide_wait = DECIDE_WAIT;
+    frer_used = 0;
+}
+
+void isl_trig_latcomp(double largest_ns)
+{
+    latcomp_max = largest_ns;
+}
+
+/* One step of PTP time at a monotonic instant; gate lists run on PTP time */
+void isl_trig_step(double at_ns, double offset_ns)
+{
+    step_at = at_ns;
+    step_offset = offset_ns;
+}
+
+void isl_trig_decide(int cycles, int wait)
+{
+    decide_cycles = cycles;
+    decide_wait = wait;
 }
 
 void isl_trig_preempt(int port, int on)
@@ -276,16 +319,18 @@ static event_t *new_event(double time, int source)
     e->time = time;
     e->source = source;
     e->order = event_count;
+    e->frer_index = -1;
     event_count++;
     sorted = 0;
     return e;
 }
 
-/* Class 0 gate state at a monotonic time */
+/* Class 0 gate state at a monotonic time, from the PTP time of that instant */
 static int gate_closed(const gate_t *g, double t)
 {
     double phase;
     double start = 0.0;
+    if (t >= step_at) t += step_offset;
     if (!g->running || t < g->anchor) return 0;
     phase = fmod(t - g->anchor, g->cycle);
     for (int k = 0; k < g->entries; k++) {
@@ -497,6 +542,18 @@ void isl_trig_frame_end(void)
     free(entry);
 }
 
+/* The frame store entry of the FRER model for the last end event */
+void isl_trig_frame_frer(int index)
+{
+    for (long i = event_count - 1; i >= 0; i--)
+        if (events[i].end) {
+            events[i].frer_index = index;
+            frer_used = 1;
+            return;
+        }
+    model_error("FRER entry given before any end event");
+}
+
 void isl_trig_tin(int inputs, double time_ns)
 {
     event_t *e = new_event(time_ns, TIN_SOURCE);
@@ -543,6 +600,15 @@ static void sort_all(void)
     sorted = 1;
 }
 
+/* FRER field of an event: the verdict of an analyzed frame end, else 0 */
+static unsigned frer_field(const event_t *e)
+{
+    int verdict;
+    if (e->frer_index < 0) return 0;
+    verdict = isl_frer_verdict(e->frer_index);
+    return verdict > 0 ? (unsigned)verdict : 0u;
+}
+
 static int stage_matches(const stage_cfg_t *s, const event_t *e)
 {
     unsigned cls = s->match & 7;
@@ -554,6 +620,7 @@ static int stage_matches(const stage_cfg_t *s, const event_t *e)
     case CLASS_CMP:  field = e->cmp;  break;
     case CLASS_PRE:  field = e->pre;  break;
     case CLASS_GATE: field = e->gate; break;
+    case CLASS_FRER: field = frer_field(e); break;
     case CLASS_ERR:  field = e->err;  break;
     case CLASS_TIN:  field = e->tin;  break;
     default:         field = 0;       break;
@@ -599,6 +666,9 @@ static void judge(int q, const event_t *e)
         fires[fire_count].source = e->source;
         fires[fire_count].event = e->time;
         fires[fire_count].fire = e->time + config[q].delay;
+        fires[fire_count].decide =
+            e->time + L_EVT_NS + latcomp_max + PERIOD_NS * (decide_cycles + decide_wait);
+        fires[fire_count].verdict = (int)frer_field(e);
         fire_count++;
         st->armed = 0;
         if (verbose)
@@ -653,6 +723,7 @@ static void process(double limit)
 
 int isl_trig_run(void)
 {
+    if (frer_used) isl_frer_run();
     process(INFINITY);
     checks += fire_count;
     return fire_count;
@@ -683,11 +754,31 @@ double isl_trig_fire_time(int index)
     return (index >= 0 && index < fire_count) ? fires[index].fire : 0.0;
 }
 
+/* Latest time of the decision cycle's start for a firing */
+double isl_trig_fire_decide(int index)
+{
+    return (index >= 0 && index < fire_count) ? fires[index].decide : 0.0;
+}
+
+/* 1 when the firing must assert trig_out in the first cycle whose core time
+ * is at or after its fire time, because its decision comes before that time */
+int isl_trig_fire_on_time(int index)
+{
+    if (index < 0 || index >= fire_count) return 0;
+    return fires[index].decide < fires[index].fire;
+}
+
+int isl_trig_fire_verdict(int index)
+{
+    return (index >= 0 && index < fire_count) ? fires[index].verdict : 0;
+}
+
 /* STATE as the register shows it once the tokens have reached time_ns */
 int isl_trig_stage_at(int seq, double time_ns)
 {
     int errors_before = errors;
     int value;
+    if (frer_used) isl_frer_run();
     process(time_ns);
     value = state[seq & 3].stage | (state[seq & 3].armed << 4);
     errors = errors_before;
@@ -820,6 +911,69 @@ int isl_trig_selftest(void)
         expect_near(fires[0].event, 2300.0, "START_OPEN time", &failures);
     }
 
+    /* Replicas of stream 9 on ports 0 and 1 with ends 0.5 ns apart: the copy on
+     * port 1 is the duplicate. At LATCOMP 0 a delay of 100 ns must be met and
+     * one of 90 ns may be late. */
+    isl_trig_init(0);
+    isl_anl_reset(0);
+    isl_sid_insert(0, 0, 9, 0, 0, 9);
+    isl_sid_insert(1, 0, 9, 0, 0, 9);
+    isl_trig_stage(0, 0, (int)(CLASS_FRER | (0xF << 4) | (1u << 16)), 1, 0, 0);
+    isl_trig_stage(1, 0, (int)(CLASS_FRER | (0xF << 4) | (0xEu << 16)), 1, 0, 0);
+    isl_trig_seq_ctrl(0, 0, 100, 1);
+    isl_trig_seq_ctrl(1, 0, 90, 1);
+    isl_trig_arm(0, 0.0, 0.0);
+    isl_trig_arm(1, 0.0, 0.0);
+    memset(octets, 0, sizeof(octets));
+    octets[0] = 0x02;
+    octets[6] = 0x02;
+    octets[12] = 0x81;
+    octets[14] = 0x20;
+    octets[15] = 9;
+    octets[16] = 0xF1;
+    octets[17] = 0xC1;
+    octets[21] = 5;
+    octets[22] = 0x88;
+    octets[23] = 0xB5;
+    for (int n = 0; n < 3; n++) {
+        int port = n == 2 ? 0 : n;
+        double first = 3000.0 + 0.5 * n + (n == 2 ? 200.0 : 0.0);
+        long long chunk;
+        if (n == 2) octets[21] = 7;
+        isl_trig_frame_begin(port, first, KIND_EXPRESS, 0, 0, CHECK_FCS);
+        isl_frame_begin(port, first, first + 63 * OCTET_NS, ISL_MP_EXPRESS, ISL_CHECK_FCS);
+        for (int i = 0; i < 64; i += 8) {
+            memcpy(&chunk, &octets[i], 8);
+            isl_trig_frame_octets(chunk, 8);
+            isl_frame_octets(chunk, 8);
+        }
+        isl_trig_frame_end();
+        isl_trig_frame_frer(isl_frame_end());
+    }
+    isl_trig_run();
+    if (fire_count != 1) {
+        printf("TRIG MODEL SELFTEST: FRER stages fired %d times, expected 1\n", fire_count);
+        failures++;
+    } else {
+        expect_near(fires[0].event, 3000.5 + 63 * OCTET_NS, "duplicate end time", &failures);
+        if (fires[0].seq != 0 || fires[0].source != 1 || fires[0].verdict != 1) {
+            printf("TRIG MODEL SELFTEST: duplicate fired sequencer %d on source %d, verdict %d\n",
+                   fires[0].seq, fires[0].source, fires[0].verdict);
+            failures++;
+        }
+        if (!isl_trig_fire_on_time(0)) {
+            printf("TRIG MODEL SELFTEST: a delay of 100 ns is not required on time\n");
+            failures++;
+        }
+    }
+    isl_trig_seq_ctrl(0, 0, 90, 1);
+    isl_trig_run();
+    if (fire_count != 1 || isl_trig_fire_on_time(0)) {
+        printf("TRIG MODEL SELFTEST: a delay of 90 ns is required on time\n");
+        failures++;
+    }
+
+    isl_anl_reset(0);
     isl_trig_init(0);
     return failures;
 }
