@@ -35,6 +35,20 @@ module tb_trig;
   import "DPI-C" function int isl_trig_checks();
   import "DPI-C" function int unsigned isl_trig_crc32(int unsigned crc, longint octets, int count);
   import "DPI-C" function int isl_trig_selftest();
+  import "DPI-C" function void isl_trig_latcomp(real largest_ns);
+  import "DPI-C" function void isl_trig_step(real at_ns, real offset_ns);
+  import "DPI-C" function void isl_trig_frame_frer(int index);
+  import "DPI-C" function real isl_trig_fire_decide(int index);
+  import "DPI-C" function int isl_trig_fire_on_time(int index);
+  import "DPI-C" function int isl_trig_fire_verdict(int index);
+  import "DPI-C" function void isl_anl_reset(int verbose);
+  import "DPI-C" function int isl_anl_errors();
+  import "DPI-C" function int isl_sid_insert(int port, int method, int unsigned k0,
+                                             int unsigned k1, int unsigned k2, int handle);
+  import "DPI-C" function void isl_frame_begin(int port, real first_ns, real last_ns, int kind,
+                                               int check);
+  import "DPI-C" function void isl_frame_octets(longint octets, int count);
+  import "DPI-C" function int isl_frame_end();
 
   // ---------------------------------------------------------------------------
   // Constants
@@ -85,6 +99,7 @@ module tb_trig;
   localparam int CLASS_CMP  = 0;
   localparam int CLASS_PRE  = 1;
   localparam int CLASS_GATE = 2;
+  localparam int CLASS_FRER = 3;
   localparam int CLASS_ERR  = 4;
   localparam int CLASS_TIN  = 5;
 
@@ -95,6 +110,10 @@ module tb_trig;
   localparam int ERR_CODE      = 32'h02;
   localparam int GK_CLOSED     = 32'h01;
   localparam int PK_START_OPEN = 32'h01;
+  localparam int FV_DUPLICATE  = 32'h01;
+  localparam int FV_LOST       = 32'h02;
+  localparam int FV_OOO        = 32'h04;
+  localparam int FV_ROGUE      = 32'h08;
 
   // Header parser registers, slice of port p
   localparam int unsigned PARSE_BASE = 32'h03000;
@@ -126,9 +145,11 @@ module tb_trig;
   // Allowance for the servo error and the lane rounding of the event time
   localparam real TOL_NS = 0.25;
 
-  // Decision latency bound of the event lane chapter, section 5.2, at a wait
-  // of six cycles
-  localparam real SPEC_DECISION_NS = 68.0 + 2.56 * 18.0;
+  // Rounding allowance when a cycle start is compared with a record's time
+  localparam real CYCLE_EPS_NS = 0.001;
+
+  // Decision latency bound of every event class at a lane wait of six cycles
+  localparam real SPEC_DECISION_NS = 68.0 + 2.56 * 15.0;
   localparam real REQUIRED_NS      = 100.0;
 
   function automatic int unsigned seq_reg(int q, int unsigned offset);
@@ -233,12 +254,16 @@ module tb_trig;
   task automatic bring_up(int close_cycles = 2000);
     int unsigned value;
     int unsigned want = 0;
+    real largest = 0.0;
     isl_trig_init(verbose);
+    isl_anl_reset(verbose);
     for (int p = 0; p < PORTS; p++) begin
       pcs_configure(p, port_ppm[p], port_phase[p]);
       pcs_start(p);
       latcomp_ns[p] = real'(port_latcomp[p]) / 65536.0;
+      if (latcomp_ns[p] > largest) largest = latcomp_ns[p];
     end
+    isl_trig_latcomp(largest);
     rx_rst_n = '0;
     core_rst_n = 1'b0;
     repeat (8) @(posedge core_clk);
@@ -335,10 +360,13 @@ module tb_trig;
     real fire_ns;
     real edge_ns;
     bit  late;
+    bit  on_time;
+    int  verdict;
   } firing_t;
 
   firing_t firings[$];
   int      late_seen;
+  int      exact_checked;
   real     event_raise_ns;
   real     lat_worst[string];
   real     lat_sum[string];
@@ -363,17 +391,23 @@ module tb_trig;
         f.fire_ns = isl_trig_fire_time(model_index[q][i]);
         f.edge_ns = pulses[q][i].edge_ns;
         f.late = f.edge_ns >= f.fire_ns + PERIOD_NS + slack + TOL_NS;
+        f.on_time = isl_trig_fire_on_time(model_index[q][i]) != 0;
+        f.verdict = isl_trig_fire_verdict(model_index[q][i]);
         firings.push_back(f);
         latency = f.edge_ns - PERIOD_NS - f.event_ns;
         if (f.late) late_seen++;
         check(f.edge_ns >= f.fire_ns - TOL_NS,
               $sformatf("sequencer %0d firing %0d: trig_out at %0.3f ns, before the fire time %0.3f ns (event %0.3f ns, source %0d)",
                         q, i, f.edge_ns, f.fire_ns, f.event_ns, f.source));
+        if (seq_policy[q] == ON_TIME && !seq_tin[q])
+          check(f.on_time, $sformatf("stimulus: sequencer %0d firing %0d expects trig_out on time, but a decision %0.2f ns after the event is allowed at a delay of %0d ns",
+                                     q, i, isl_trig_fire_decide(model_index[q][i]) - f.event_ns,
+                                     seq_delay[q]));
+        if (f.on_time)
+          check(!f.late, $sformatf("sequencer %0d firing %0d: trig_out at %0.3f ns, %0.3f ns after the fire time %0.3f ns (event %0.3f ns, source %0d, delay %0d, FRER verdict %0d)",
+                                   q, i, f.edge_ns, f.edge_ns - f.fire_ns, f.fire_ns,
+                                   f.event_ns, f.source, seq_delay[q], f.verdict));
         case (seq_policy[q])
-          ON_TIME:
-            check(!f.late, $sformatf("sequencer %0d firing %0d: trig_out at %0.3f ns, %0.3f ns after the fire time %0.3f ns (event %0.3f ns, source %0d, delay %0d)",
-                                     q, i, f.edge_ns, f.edge_ns - f.fire_ns, f.fire_ns,
-                                     f.event_ns, f.source, seq_delay[q]));
           LATE:
             check(f.late, $sformatf("sequencer %0d firing %0d: delay %0d below the latency, yet trig_out at %0.3f ns for the fire time %0.3f ns",
                                     q, i, seq_delay[q], f.edge_ns, f.fire_ns));
@@ -446,6 +480,16 @@ module tb_trig;
         check(r.word[3][0] == f.late, $sformatf("TRIGGER of sequencer %0d, firing %0d: late bit %0d, trig_out %s",
                                                 q, seen[q], r.word[3][0],
                                                 f.late ? "late" : "on time"));
+
+        // An edge on time lies in the first cycle whose core time is at or
+        // after the fire time that the record gives
+        if (!r.word[3][0]) begin
+          real fire = t + real'(seq_delay[q]);
+          exact_checked++;
+          check(f.edge_ns >= fire - CYCLE_EPS_NS && f.edge_ns < fire + PERIOD_NS - CYCLE_EPS_NS,
+                $sformatf("TRIGGER of sequencer %0d, firing %0d: trig_out at %0.3f ns, not the first cycle at or after the fire time %0.4f ns (section 19.2.4)",
+                          q, seen[q], f.edge_ns, fire));
+        end
       end else begin
         error($sformatf("TRIGGER record of sequencer %0d beyond its %0d firings", q,
                         per_seq[q].size()));
@@ -474,8 +518,8 @@ module tb_trig;
       for (int q = 0; q < SEQS; q++)
         check(seen[q] == per_seq[q].size(), $sformatf("sequencer %0d: %0d TRIGGER records, %0d firings",
                                                       q, seen[q], per_seq[q].size()));
-    $display("MEASURE %s: %0d TRIGGER records checked in %0d records", test_name, count,
-             ring.size());
+    $display("MEASURE %s: %0d TRIGGER records checked in %0d records, %0d edges checked to their exact cycle",
+             test_name, count, ring.size(), exact_checked);
   endfunction
 
   // Lane records in non-decreasing monotonic time
@@ -534,7 +578,7 @@ module tb_trig;
   endfunction
 
   task automatic finish_test(int min_checks);
-    int model_errors = isl_trig_errors();
+    int model_errors = isl_trig_errors() + isl_anl_errors();
     $display("MEASURE %s: %0d events modelled, %0d mPackets sent, %0d checks, %0d model checks",
              test_name, isl_trig_events(),
              mpackets_sent[0] + mpackets_sent[1] + mpackets_sent[2] + mpackets_sent[3], checks,
@@ -583,6 +627,7 @@ module tb_trig;
       "tin":       test_tin();
       "late":      test_late();
       "step":      test_step();
+      "step_gate": test_step_gate();
       "stop":      test_stop(0);
       "stop_axierr": test_stop(1);
       "latcomp":   test_latcomp();

@@ -110,6 +110,7 @@
   } mpacket_t;
 
   mpacket_t     special[PORTS][$];
+  bit           gate_on[PORTS];
   real          special_time[int];
   int           special_ids;
   byte unsigned sym_octet[$];
@@ -195,7 +196,7 @@
       longint wanted = pcs_slot_nearest(port, core_release_fs + m.at_ns * 1.0e6) - 8;
       if (wanted > slot) slot = wanted;
     end
-    if (gate_port == port)
+    if (gate_on[port])
       while (near_gate_edge(mono_ns(pcs_slot_time(port, slot + 8)))) slot += 8;
     octet = new[sym_octet.size()];
     is_ctrl = new[sym_ctrl.size()];
@@ -219,6 +220,16 @@
     end
     if (m.code_at >= 0) isl_trig_frame_code_error(m.code_at);
     isl_trig_frame_end();
+
+    // The FRER model gives the verdict of its end event
+    isl_frame_begin(port, first_ns, first_ns + 0.32 * (data.size() - 1), m.kind, check_kind);
+    for (int i = 0; i < data.size(); i += 8) begin
+      longint chunk = 0;
+      int n = (data.size() - i < 8) ? data.size() - i : 8;
+      for (int j = 0; j < n; j++) chunk |= longint'(data[i+j]) << (8 * j);
+      isl_frame_octets(chunk, n);
+    end
+    isl_trig_frame_frer(isl_frame_end());
     if (m.id > 0) special_time[m.id] = first_ns;
     return first_ns;
   endfunction
@@ -284,6 +295,41 @@
     return id;
   endfunction
 
+  // Frame of stream s: VLAN tag with VID s and PCP 0, so class 0 as the
+  // model's gates take it, R-TAG with its sequence number
+  function automatic mpacket_t stream_mpacket(int stream, int seq, int length = 64);
+    mpacket_t m = express(length);
+    byte unsigned head[12] = '{8'h81, 8'h00, 8'h00, 8'h00, 8'hF1, 8'hC1, 8'h00, 8'h00,
+                               8'h00, 8'h00, 8'h88, 8'hB5};
+    head[2] = byte'((stream >> 8) & 4'hF);
+    head[3] = byte'(stream & 8'hFF);
+    head[8] = byte'((seq >> 8) & 8'hFF);
+    head[9] = byte'(seq & 8'hFF);
+    foreach (head[i]) m.frame[12+i] = head[i];
+    return m;
+  endfunction
+
+  // Streams first to first + count - 1 on every port, identified by VID
+  task automatic stream_setup(int first, int count);
+    int unsigned status;
+    do reg_read(`SW_ISL_SID_STATUS, status); while (status & `SW_ISL_SID_STATUS_BUSY);
+    do reg_read(`SW_ISL_FRER_STATUS, status); while (status & `SW_ISL_FRER_STATUS_INIT);
+    for (int s = first; s < first + count; s++)
+      for (int p = 0; p < PORTS; p++) begin
+        int want;
+        reg_write(`SW_ISL_SID_KEY0, s);
+        reg_write(`SW_ISL_SID_KEY1, 0);
+        reg_write(`SW_ISL_SID_KEY2, 0);
+        reg_write(`SW_ISL_SID_KEY_CTRL, p << 4);
+        reg_write(`SW_ISL_SID_HANDLE, s);
+        reg_write(`SW_ISL_SID_CMD, `SW_ISL_SID_CMD_INSERT);
+        do reg_read(`SW_ISL_SID_STATUS, status); while (status & `SW_ISL_SID_STATUS_BUSY);
+        want = isl_sid_insert(p, 0, s, 0, 0, s);
+        check(status == want, $sformatf("INSERT of stream %0d on port %0d: STATUS %h, model %h",
+                                        s, p, status, want));
+      end
+  endtask
+
   function automatic int send_code_error(int port, int length, int octet);
     mpacket_t m = express(length);
     if (m.frame[octet] == `ISL_CC_ERROR) m.frame[octet] = 8'h00;
@@ -343,7 +389,7 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Gate list of one port
+  // Gate list of one or more ports
   // ---------------------------------------------------------------------------
   int  gate_port = -1;
   real gate_anchor_ns;
@@ -351,8 +397,13 @@
   real gate_close_ns;
   real gate_open_ns;
 
+  // Step of PTP time at a monotonic instant, which moves the gates' phase
+  real gate_step_at_ns = 1.0e18;
+  real gate_step_offset_ns;
+
   function automatic real gate_phase(real t_ns);
     real phase = t_ns - gate_anchor_ns;
+    if (t_ns >= gate_step_at_ns) phase += gate_step_offset_ns;
     return phase - $floor(phase / gate_cycle_ns) * gate_cycle_ns;
   endfunction
 
@@ -366,12 +417,15 @@
 
   `include "tb_gate_regs.svh"
 
-  // Class 0 open from the cycle start to close_ns, closed to the cycle end
-  task automatic gate_setup(int port, real cycle_ns, real close_ns);
+  // Class 0 open from the cycle start to close_ns, closed to the cycle end,
+  // on every port of the mask from one anchor
+  task automatic gate_setup(int port, real cycle_ns, real close_ns, bit [PORTS-1:0] more = 0);
     gate_list_t list;
     int unsigned earlier;
     int unsigned value;
     longint start_ns;
+    bit [PORTS-1:0] ports = more;
+    ports[port] = 1'b1;
     gate_port = port;
     gate_cycle_ns = cycle_ns;
     gate_close_ns = close_ns;
@@ -383,13 +437,17 @@
     list.cycle = int'(cycle_ns);
     list.extension = 0;
     list.base = start_ns;
-    gate_write(port, list);
-    gate_go(port, start_ns, earlier, value);
-    check((value & `SW_ISL_GM_STATUS_PENDING) != 0 && (value & `SW_ISL_GM_STATUS_REFUSED) == 0,
-          $sformatf("gate commit on port %0d: STATUS %h", port, value));
-    isl_trig_gate_list(port, gate_anchor_ns, cycle_ns);
-    isl_trig_gate_entry(port, 32'hFF, close_ns);
-    isl_trig_gate_entry(port, 32'hFE, cycle_ns - close_ns);
+    for (int p = 0; p < PORTS; p++)
+      if (ports[p]) begin
+        gate_on[p] = 1;
+        gate_write(p, list);
+        gate_go(p, start_ns, earlier, value);
+        check((value & `SW_ISL_GM_STATUS_PENDING) != 0 && (value & `SW_ISL_GM_STATUS_REFUSED) == 0,
+              $sformatf("gate commit on port %0d: STATUS %h", p, value));
+        isl_trig_gate_list(p, gate_anchor_ns, cycle_ns);
+        isl_trig_gate_entry(p, 32'hFF, close_ns);
+        isl_trig_gate_entry(p, 32'hFE, cycle_ns - close_ns);
+      end
     wait_until_ns(gate_anchor_ns + 200.0);
     reg_read(gm_addr(port, `SW_ISL_GM_STATUS), value);
     check((value & `SW_ISL_GM_STATUS_RUNNING) != 0,

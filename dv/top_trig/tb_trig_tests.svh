@@ -42,18 +42,29 @@
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Four sequencers on markers sent at one instant on four ports at line rate
+  // Markers sent at one instant on four ports at line rate, then FRER verdicts
+  // of frame ends bunched on four ports
   // ---------------------------------------------------------------------------
+  localparam int ONTIME_STREAMS = 4;
+
   task automatic test_ontime();
     int rounds = 24;
-    int unsigned delays[SEQS] = '{100, 115, 250, 1000};
-    int unsigned widths[SEQS] = '{1, 4, 16, 0};
+    int unsigned delays[SEQS] = '{100, 250, 100, 100};
+    int unsigned widths[SEQS] = '{1, 16, 4, 0};
     int prior[SEQS];
+    int seq[ONTIME_STREAMS];
+    int frer_fires[SEQS];
     void'($value$plusargs("rounds=%d", rounds));
-    for (int q = 0; q < SEQS; q++)
-      seq_simple(q, CLASS_CMP, 1 << q, 1 << MARKER_CMP, delays[q], widths[q], ON_TIME,
-                 "comparator", (q == 2) ? 3 : 1);
+    seq_simple(0, CLASS_CMP, 4'h5, 1 << MARKER_CMP, delays[0], widths[0], ON_TIME, "comparator");
+    seq_simple(1, CLASS_CMP, 4'hA, 1 << MARKER_CMP, delays[1], widths[1], ON_TIME, "comparator",
+               3);
+    seq_simple(2, CLASS_FRER, 4'hF, FV_DUPLICATE, delays[2], widths[2], ON_TIME,
+               "FRER duplicate");
+    seq_simple(3, CLASS_FRER, 4'hF, FV_LOST | FV_OOO | FV_ROGUE, delays[3], widths[3], ON_TIME,
+               "FRER loss, order, rogue");
     bring_up();
+    stream_setup(1, ONTIME_STREAMS);
+    foreach (seq[s]) seq[s] = 1000 * s;
     start_traffic(4'hF);
     wait_ns(2000.0);
     for (int r = 0; r < rounds; r++) begin
@@ -61,6 +72,7 @@
       int id[PORTS];
       real at;
       real last = 0.0;
+      int s = r % ONTIME_STREAMS;
       if (r == rounds / 2) mixed_lengths = 1;
       for (int q = 0; q < SEQS; q++) begin
         prior[q] = pulses[q].size();
@@ -68,13 +80,32 @@
       end
       if (which != 0) arm(which);
       wait_ns(400.0);
+
+      // Markers on four ports at one instant, then four frame ends of stream
+      // s bunched: replicas on ports 0 and 1, on port 2 a number ahead or
+      // behind, on port 3 a rogue number in every other round
       at = now_ns() + 300.0;
       for (int p = 0; p < PORTS; p++) id[p] = send_marker(p, 64, at);
+      begin
+        mpacket_t m[PORTS];
+        int n = seq[s];
+        m[0] = stream_mpacket(1 + s, n);
+        m[1] = stream_mpacket(1 + s, n);
+        m[2] = stream_mpacket(1 + s, (r % 4 < 2) ? n + 2 : n - 3);
+        m[3] = stream_mpacket(1 + s, (r % 2 == 0) ? n + 4000 : n + 1);
+        // Ends about 1 ns apart in port order, so the lane order of the
+        // replicas does not rest on the servo error
+        for (int p = 0; p < PORTS; p++) begin
+          m[p].at_ns = at + 400.0 + 0.96 * p;
+          void'(queue_special(p, m[p]));
+        end
+        seq[s] = n + 3;
+      end
       for (int p = 0; p < PORTS; p++) begin
         wait_special(id[p]);
         if (special_time[id[p]] > last) last = special_time[id[p]];
       end
-      wait_until_ns(last + 1300.0);
+      wait_until_ns(last + 1700.0);
       for (int q = 0; q < SEQS; q++)
         if (pulses[q].size() > prior[q]) begin
           while (trig_out[q] === 1'b1) @(posedge core_clk);
@@ -83,6 +114,13 @@
     end
     mixed_lengths = 0;
     settle_and_check(1);
+    foreach (frer_fires[q]) frer_fires[q] = 0;
+    foreach (firings[i]) if (firings[i].verdict != 0) frer_fires[firings[i].seq]++;
+    check(frer_fires[2] >= rounds / 2 && frer_fires[3] >= rounds / 2,
+          $sformatf("stimulus: FRER stages fired %0d and %0d times in %0d rounds", frer_fires[2],
+                    frer_fires[3], rounds));
+    $display("MEASURE %s: %0d firings on FRER duplicates and %0d on losses, reordering or rogue frames, each checked to its cycle",
+             test_name, frer_fires[2], frer_fires[3]);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -470,6 +508,118 @@
     settle_and_check(1);
     foreach (ring[i]) if (record_type(ring[i]) == `ISL_REC_STEP) steps++;
     check(steps == 2, $sformatf("%0d time-step markers in the ring", steps));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Gate lists, FRER streams and armed sequencers across a backward step
+  // ---------------------------------------------------------------------------
+  // Sequencer 0 fires on a closed gate of port 2 or 3, 1 on a FRER rogue or
+  // out-of-order frame, 2 on a FRER duplicate once a 4 us timer from a marker
+  // has run, 3 on a second marker within a 4 us window. The markers and the
+  // timer straddle a step of -3 us, which moves the gates' phase by 1 us, so
+  // a sequencer that judged PTP time would fire differently.
+  localparam longint STEP_GATE_OFFSET = -3000;
+
+  task automatic step_gate_arm(bit [SEQS-1:0] which);
+    // Arm while the gates stay open for a while, so no closed-gate event lies
+    // in the arm's uncertain span
+    while (gate_phase(now_ns()) < 300.0 || gate_phase(now_ns()) > 900.0 ||
+           (now_ns() > gate_step_at_ns - 400.0 && now_ns() < gate_step_at_ns + 400.0))
+      @(posedge core_clk);
+    arm(which);
+  endtask
+
+  task automatic test_step_gate();
+    int rounds = 14;
+    int seq = 7000;
+    int steps = 0;
+    int gate_fires = 0;
+    int frer_fires = 0;
+    real step_at;
+    real marker_at;
+    int id;
+    int prior[SEQS];
+    void'($value$plusargs("rounds=%d", rounds));
+    seq_simple(0, CLASS_GATE, 4'hC, GK_CLOSED, 100, 1, ON_TIME, "closed gate");
+    seq_simple(1, CLASS_FRER, 4'hF, FV_OOO | FV_ROGUE, 100, 2, ON_TIME, "FRER order, rogue");
+    seq_simple(2, CLASS_CMP, 4'h1, 1 << MARKER_CMP, 100, 1, ON_TIME, "FRER after a timer");
+    stage_match[2][1] = match_word(CLASS_FRER, 4'hF, FV_DUPLICATE);
+    stage_time[2][1]  = 4000;
+    stage_sctrl[2][1] = MODE_TIMER;
+    seq_ctrl[2] = 1;
+    seq_simple(3, CLASS_CMP, 4'h4, 1 << MARKER_CMP, 100, 1, ON_TIME, "window across the step");
+    stage_match[3][1] = match_word(CLASS_CMP, 4'h8, 1 << MARKER_CMP);
+    stage_time[3][1]  = 4000;
+    stage_sctrl[3][1] = MODE_WINDOW | (7 << 4);
+    seq_ctrl[3] = 1;
+    epoch_offset[1] = STEP_GATE_OFFSET;
+    bring_up();
+    stream_setup(1, 1);
+    gate_setup(2, 2000.0, 1400.0, 4'b1000);
+    start_traffic(4'hF);
+
+    // Step where the phase is 200 ns, after it 1,200 ns: both open, but the
+    // gates close 1 us earlier than the old phase would give
+    step_at = gate_anchor_ns + 2000.0 * $ceil((now_ns() + 16000.0 - gate_anchor_ns) / 2000.0) +
+              200.0;
+    schedule_step(step_at, STEP_GATE_OFFSET, 0);
+    isl_trig_step(step_at, real'(STEP_GATE_OFFSET));
+    gate_step_at_ns = step_at;
+    gate_step_offset_ns = real'(STEP_GATE_OFFSET);
+
+    // Rounds of bunched stream frames from before the step to after it
+    id = 0;
+    for (int r = 0; r < rounds; r++) begin
+      bit [SEQS-1:0] which = 0;
+      real at;
+      int n = seq;
+      mpacket_t m[PORTS];
+      for (int q = 0; q < 2; q++) begin
+        if (armed[q] && pulses[q].size() > prior[q]) armed[q] = 0;
+        if (!armed[q]) begin
+          which[q] = 1;
+          prior[q] = pulses[q].size();
+        end
+      end
+      if (id == 0 && now_ns() > step_at - 5000.0) which[3:2] = 2'b11;
+      if (which != 0) step_gate_arm(which);
+      if (id == 0 && which[2]) begin
+        marker_at = step_at - 1000.0;
+        check(now_ns() < marker_at - 500.0, "stimulus: the markers ahead of the step are late");
+        void'(send_marker(0, 64, marker_at));
+        void'(send_marker(2, 64, marker_at + 1.0));
+        id = send_marker(3, 64, marker_at + 5000.0);
+      end
+      wait_ns(300.0);
+      at = now_ns() + 300.0;
+      m[0] = stream_mpacket(1, n);
+      m[1] = stream_mpacket(1, n);
+      m[2] = stream_mpacket(1, (r % 4 < 2) ? n + 2 : n - 3);
+      m[3] = stream_mpacket(1, (r % 2 == 0) ? n + 4000 : n + 1);
+      for (int p = 0; p < PORTS; p++) begin
+        m[p].at_ns = at + 0.96 * p;
+        void'(queue_special(p, m[p]));
+      end
+      seq = n + 3;
+      wait_ns(1400.0);
+    end
+    check(id != 0, "stimulus: the rounds ended before the markers of the step");
+    if (id != 0) wait_special(id);
+    settle_and_check(1);
+    foreach (ring[i]) if (record_type(ring[i]) == `ISL_REC_STEP) steps++;
+    check(steps == 1, $sformatf("%0d time-step markers in the ring", steps));
+    foreach (firings[i]) begin
+      if (firings[i].seq == 0) gate_fires++;
+      if (firings[i].verdict != 0) frer_fires++;
+    end
+    check(gate_fires >= rounds / 2 && frer_fires >= rounds / 2,
+          $sformatf("stimulus: %0d closed-gate and %0d FRER firings in %0d rounds", gate_fires,
+                    frer_fires, rounds));
+    check(pulses[2].size() == 1 && pulses[3].size() == 0,
+          $sformatf("stimulus: the timer sequencer fired %0d times, the window sequencer %0d times",
+                    pulses[2].size(), pulses[3].size()));
+    $display("MEASURE %s: %0d closed-gate and %0d FRER firings around a step of %0d ns at %0.1f ns",
+             test_name, gate_fires, frer_fires, STEP_GATE_OFFSET, step_at);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -3,7 +3,7 @@
 # =============================================================================
 
 TRIG_FILES := dv/top_trig/files.f
-TRIG_MODEL := dv/model/isl_trig_model.c
+TRIG_MODEL := dv/model/isl_trig_model.c dv/model/isl_frer_model.c
 TRIG_REGS  := $(BUILD)/top_trig/sw/isl_tsn_regs.svh
 
 $(TRIG_REGS): sw/isl_tsn_regs.h dv/scripts/regs2svh.py
@@ -14,7 +14,8 @@ trig_run = mkdir -p $(BUILD)/top_trig/$(or $(4),$(1)) && $(SIM_RUN) $(BUILD)/top
            $(2) $(TRIG_FILES) tb_trig $(TRIG_MODEL) -- +incdir+$(BUILD)/top_trig/sw +test=$(1) $(3)
 
 TRIG_TESTS := test-trig-selftest test-trig-ontime test-trig-latency test-trig-midframe \
-              test-trig-window test-trig-tin test-trig-late test-trig-step test-trig-stop \
+              test-trig-window test-trig-tin test-trig-late test-trig-step test-trig-step-gate \
+              test-trig-stop \
               test-trig-stop-axierr test-trig-latcomp-lane test-trig-latcomp-marker \
               test-trig-reset-core
 
@@ -47,6 +48,9 @@ test-trig-late:
 
 test-trig-step:
 	$(call trig_run,step,37,)
+
+test-trig-step-gate:
+	$(call trig_run,step_gate,43,)
 
 test-trig-stop:
 	$(call trig_run,stop,38,)
