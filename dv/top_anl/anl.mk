@@ -14,7 +14,8 @@ anl_run = mkdir -p $(BUILD)/top_anl/$(1) && $(SIM_RUN) $(BUILD)/top_anl/$(1) $(2
           $(ANL_MODEL) -- +incdir+$(BUILD)/top_anl/sw +test=$(1) $(3)
 
 ANL_TESTS := test-anl-selftest test-anl-frer test-anl-frer-trig test-anl-stats test-anl-corr \
-             test-anl-sid test-anl-sid-full test-anl-reset-core test-anl-step-all
+             test-anl-sid test-anl-sid-full test-anl-reset-core test-anl-reset-port \
+             test-anl-step-all
 
 .PHONY: $(ANL_TESTS) test-anl
 
@@ -45,6 +46,9 @@ test-anl-sid-full:
 
 test-anl-reset-core:
 	$(call anl_run,reset_core,57,)
+
+test-anl-reset-port:
+	$(call anl_run,reset_port,59,)
 
 test-anl-step-all:
 	$(call anl_run,step_all,58,)

@@ -114,6 +114,7 @@
   real          sent_first_ns[int];
   real          sent_last_ns[int];
   int           sent_index[int];
+  real          sent_first_by_port[PORTS][$];
   int           job_ids;
 
   function automatic int unsigned crc_of(input byte unsigned frame[], input int count);
@@ -244,6 +245,7 @@
       isl_frame_octets(chunk, n);
     end
     index = isl_frame_end();
+    sent_first_by_port[port].push_back(first_ns);
     if (m.id > 0) begin
       sent_first_ns[m.id] = first_ns;
       sent_last_ns[m.id] = last_ns;

@@ -324,3 +324,213 @@
              analyzed, isl_corr_expect(0, CX_COUNT));
     finish_test(600);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Port reset alone with FRER streams active on the port
+  // ---------------------------------------------------------------------------
+  localparam int RP_PORT  = 0;
+  localparam int RP_SLOTS = 2200;
+  localparam int RP_STOP  = 360;
+
+  // Sequencers 0 and 1 fire 100 ns after a FRER duplicate on ports 1 or 3
+  task automatic reset_port_settings();
+    for (int q = 0; q < 2; q++) begin
+      reg_write(`SW_ISL_TRG_MATCH(q, 0), `SW_ISL_TRG_MATCH_CLASS(`SW_ISL_TRG_CLASS_FRER) |
+                                         `SW_ISL_TRG_MATCH_PORTS(4'hA) |
+                                         `SW_ISL_TRG_MATCH_MASK(1));
+      reg_write(`SW_ISL_TRG_COUNT(q, 0), 1);
+      reg_write(`SW_ISL_TRG_CTRL(q), `SW_ISL_TRG_CTRL_LAST(0));
+      reg_write(`SW_ISL_TRG_WIDTH(q), 1);
+    end
+  endtask
+
+  // A firing of sequencer q armed at arm_ns against the model's duplicates on
+  // ports 1 and 3, with its edge in the first cycle at or after its fire time
+  task automatic reset_port_firing(int q, real arm_ns);
+    int records[$];
+    record_t r;
+    real event_rtl;
+    real fire;
+    int index;
+    foreach (ring[i])
+      if (ring[i].word[0][19:16] == `ISL_REC_TRIGGER && ring[i].word[0][21:20] == q)
+        records.push_back(i);
+    check(records.size() == 1 && pulse_edge[q].size() == 1,
+          $sformatf("sequencer %0d: %0d TRIGGER records and %0d pulses for one arm", q,
+                    records.size(), pulse_edge[q].size()));
+    if (records.size() == 0 || pulse_edge[q].size() == 0) return;
+    r = ring[records[0]];
+    event_rtl = real'(r.word[1]) + real'(r.word[0][63:48]) / 65536.0;
+    fire = real'(r.word[2]) + real'(r.word[0][63:48]) / 65536.0;
+    index = isl_frer_verdict_near(event_rtl, 0.5, 1);
+    check(index >= 0 && (isl_frame_port(index) == 1 || isl_frame_port(index) == 3),
+          $sformatf("sequencer %0d: event at %0.3f ns is no duplicate of ports 1 or 3 in the model",
+                    q, event_rtl));
+    check(event_rtl > arm_ns - 140.0 && event_rtl < arm_ns + 60.0,
+          $sformatf("sequencer %0d: event at %0.3f ns, armed at %0.3f ns, duplicates every %0.1f ns",
+                    q, event_rtl, arm_ns, GRID_NS));
+    check(r.word[2] == r.word[1] + 100 && r.word[3][0] == 0,
+          $sformatf("sequencer %0d: fire time %0.3f ns for the event at %0.3f ns, late bit %0d",
+                    q, fire, event_rtl, r.word[3][0]));
+    check(pulse_edge[q][0] >= fire - 0.001 && pulse_edge[q][0] < fire + PERIOD_NS - 0.001,
+          $sformatf("sequencer %0d: trig_out at %0.3f ns, not the first cycle at or after %0.3f ns (section 19.2.4)",
+                    q, pulse_edge[q][0], fire));
+  endtask
+
+  // Stream 2 on ports 1 and 3 and stream 1 on ports 0 and 2, replicas at line
+  // rate. Port 0 stops before its reset, with a start fragment of stream 3
+  // open and an express frame cut by the reset; the continuation follows the
+  // reset, and stream 1 comes back on port 0 once its time is locked again.
+  task automatic test_reset_port();
+    real t0;
+    real cut_ns;
+    real arm_ns[2];
+    int id_start;
+    int id_cut;
+    int cut_index;
+    int relock_slot;
+    int analyzed;
+    int seen[PORTS];
+    int trunc_seen;
+    int unsigned value;
+    int unsigned locked = 1 << (`SW_ISL_STATUS_PORT_LOCKED_SHIFT + RP_PORT);
+    int unsigned pt_before[2];
+    longint unsigned wide;
+    mpacket_t frame_a;
+    mpacket_t cut;
+
+    bring_up();
+    sid_streams(1, 3, 4'hF);
+    for (int s = 1; s <= 3; s++) frer_command(`SW_ISL_FRER_CMD_CLEAR, s);
+    reg_read(`SW_ISL_PT_CNT(RP_PORT, `SW_ISL_PT_CNT_ABANDONED), pt_before[0]);
+    reg_read(`SW_ISL_PT_CNT(RP_PORT, `SW_ISL_PT_CNT_CONT_NO_OPEN), pt_before[1]);
+
+    t0 = now_ns() + 3000.0;
+    grid_t0 = t0;
+    grid_skew = '{0.0, 0.0, 0.0, 0.0};
+    for (int k = 0; k < RP_SLOTS; k++) begin
+      void'(grid_put(1, k, stream_frame(2, 3000 + k)));
+      void'(grid_put(3, k, stream_frame(2, 3000 + k)));
+      void'(grid_put(2, k, stream_frame(1, 100 + k)));
+      if (k < RP_STOP) void'(grid_put(RP_PORT, k, stream_frame(1, 100 + k)));
+    end
+    frame_a = stream_frame(3, 500, 0.0, 600);
+    frame_a.kind = MP_START;
+    frame_a.final_fragment = 0;
+    frame_a.hi = 200;
+    frame_a.at_ns = t0 + real'(RP_STOP + 2) * GRID_NS;
+    id_start = queue_job(RP_PORT, frame_a);
+    cut = express(1518, 0, 0, 0, 0, 0);
+    id_cut = queue_job(RP_PORT, cut);
+    start_traffic();
+
+    // Reset asserted 250 ns into the express frame, held for 120 receive cycles
+    wait_job(id_cut);
+    cut_ns = sent_first_ns[id_cut] + 250.0;
+    cut_index = sent_index[id_cut];
+    wait_until_ns(cut_ns);
+    @(posedge rx_clk[RP_PORT]);
+    rx_rst_n[RP_PORT] <= 1'b0;
+    reg_write(TRG_ARM, 1);
+    arm_ns[0] = last_write_ack_ns;
+    repeat (120) @(posedge rx_clk[RP_PORT]);
+    rx_rst_n[RP_PORT] <= 1'b1;
+    isl_frame_truncate(cut_index, cut_ns);
+    isl_frame_port_reset(RP_PORT);
+    frame_a.kind = MP_CONT;
+    frame_a.frag = 0;
+    frame_a.final_fragment = 1;
+    frame_a.lo = 200;
+    frame_a.hi = frame_a.frame.size();
+    frame_a.at_ns = now_ns() + 30.0;
+    void'(queue_job(RP_PORT, frame_a));
+    reg_write(TRG_ARM, 2);
+    arm_ns[1] = last_write_ack_ns;
+
+    // Stream 1 again on port 0 once its time is locked
+    do begin
+      repeat (100) @(posedge core_clk);
+      reg_read(`SW_ISL_STATUS, value);
+    end while ((value & locked) == 0 && now_ns() < cut_ns + 60000.0);
+    check((value & locked) != 0, $sformatf("port %0d not locked again 60 us after its reset, STATUS %h",
+                                          RP_PORT, value));
+    relock_slot = int'((now_ns() - t0) / GRID_NS) + 40;
+    check(relock_slot < RP_SLOTS - 200, $sformatf("stimulus: port %0d locked at slot %0d of %0d",
+                                                  RP_PORT, relock_slot, RP_SLOTS));
+    for (int k = relock_slot; k < RP_SLOTS; k++)
+      void'(grid_put(RP_PORT, k, stream_frame(1, 100 + k)));
+
+    // Past the buffer close timer, so every record is in the ring
+    drain_ports(8000.0);
+    analyzed = isl_frer_run();
+
+    // FRER: stream 1 lost its port 0 copies, stream 2 untouched, the open
+    // frame of stream 3 never completed
+    for (int s = 1; s <= 3; s++) frer_compare(s, 0, "FRER after the port reset");
+    reg_read(`SW_ISL_FRER_FRAMES, value);
+    check(value == analyzed, $sformatf("FRER FRAMES %0d, model %0d", value, analyzed));
+    reg_read(`SW_ISL_FRER_OVERFLOW, value);
+    check(value == 0, $sformatf("FRER OVERFLOW %0d", value));
+
+    // Records: the other ports' frames each once at their times, the reset
+    // port's mPackets each once with one truncated
+    foreach (seen[p]) seen[p] = 0;
+    trunc_seen = 0;
+    foreach (ring[i]) begin
+      record_t r = ring[i];
+      int p;
+      real t;
+      if (r.word[0][19:16] != `ISL_REC_FRAME) continue;
+      p = int'(r.word[0][21:20]);
+      t = real'(r.word[1]) + real'(r.word[0][63:48]) / 65536.0;
+      if (p == RP_PORT) begin
+        if (r.word[2][28]) trunc_seen++;
+      end else begin
+        checks++;
+        if (seen[p] < sent_first_by_port[p].size())
+          check(t > sent_first_by_port[p][seen[p]] - TOL_NS &&
+                t < sent_first_by_port[p][seen[p]] + TOL_NS && !r.word[2][28] && !r.word[0][27],
+                $sformatf("port %0d record %0d at %0.3f ns, flags %h, sent at %0.3f ns", p,
+                          seen[p], t, r.word[2][31:23], sent_first_by_port[p][seen[p]]));
+      end
+      seen[p]++;
+    end
+    for (int p = 0; p < PORTS; p++)
+      check(seen[p] == mpackets_sent[p], $sformatf("port %0d: %0d FRAME records, %0d mPackets sent",
+                                                   p, seen[p], mpackets_sent[p]));
+    check(trunc_seen == 1, $sformatf("port %0d: %0d truncated records for one cut mPacket", RP_PORT,
+                                     trunc_seen));
+
+    // End events: the other ports' counters as the model gives them, the
+    // reset port's mPackets and truncations counted once
+    void'(isl_stats_run());
+    for (int row = 0; row < 128; row++) begin
+      int p = (row < 64) ? row / 16 : (row - 64) / 16;
+      longint unsigned want = isl_stats_expect(row, 0);
+      if (p == RP_PORT) continue;
+      stats_read(row, 0, wide);
+      checks++;
+      check(wide == want, $sformatf("statistics row %0d (port %0d) %0d, model %0d (section 21.2)",
+                                    row, p, wide, want));
+    end
+    stats_read(16 * RP_PORT + 2, 0, wide);
+    check(wide == mpackets_sent[RP_PORT], $sformatf("port %0d MPACKETS %0d, %0d sent", RP_PORT,
+                                                   wide, mpackets_sent[RP_PORT]));
+    stats_read(16 * RP_PORT + 10, 0, wide);
+    check(wide == 1, $sformatf("port %0d TRUNC %0d", RP_PORT, wide));
+    reg_read(`SW_ISL_PT_CNT(RP_PORT, `SW_ISL_PT_CNT_ABANDONED), value);
+    check(value - pt_before[0] == 1, $sformatf("port %0d: ABANDONED rose by %0d (section 17.10)",
+                                               RP_PORT, value - pt_before[0]));
+    reg_read(`SW_ISL_PT_CNT(RP_PORT, `SW_ISL_PT_CNT_CONT_NO_OPEN), value);
+    check(value - pt_before[1] == 1, $sformatf("port %0d: CONT_NO_OPEN rose by %0d (section 17.10)",
+                                               RP_PORT, value - pt_before[1]));
+
+    // Triggers on the other ports, one armed in the reset and one after it
+    for (int q = 0; q < 2; q++) reset_port_firing(q, arm_ns[q]);
+    for (int q = 2; q < SEQS; q++)
+      check(pulse_edge[q].size() == 0, $sformatf("trig_out[%0d] pulsed without an arm", q));
+    $display("MEASURE %s: %0d analyzed frame ends, port %0d locked again %0.1f us after its reset, %0d records",
+             test_name, analyzed, RP_PORT, (t0 + relock_slot * GRID_NS - cut_ns) / 1000.0,
+             ring.size());
+    finish_test(500);
+  endtask

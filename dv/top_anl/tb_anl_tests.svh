@@ -144,103 +144,174 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Trigger on FRER duplicates and losses under load, decision latency
+  // Decision latency of every FRER verdict kind, frame ends bunched on four ports
   // ---------------------------------------------------------------------------
+  // Sequencer q fires 1 ns after a verdict with bit q, so every firing is late
+  // and its edge follows the decision cycle.
+  localparam int FT_LOST  = 0;
+  localparam int FT_OOO   = 1;
+  localparam int FT_ROGUE = 2;
+
+  bit ft_rearm;
+
+  // Arm every sequencer that is neither armed nor owes a firing
+  task automatic ft_rearm_loop();
+    int unsigned status;
+    while (ft_rearm) begin
+      repeat (16) @(posedge core_clk);
+      reg_read(TRG_STATUS, status);
+      if ((~status[3:0] & ~status[7:4] & 4'hF) != 0 && ft_rearm)
+        reg_write(TRG_ARM, ~status[3:0] & ~status[7:4] & 4'hF);
+    end
+  endtask
+
   task automatic test_frer_trig();
-    int rounds = 16;
+    int rounds = 18;
     int spacing = 150;
     int first = 200;
     int slots;
-    int seq[PORTS];
-    int inject_port[$];
+    int seq[2];
     int inject_slot[$];
-    real arm_ns[$];
-    real edge_ns[$];
-    real worst = 0.0;
-    real total = 0.0;
-    int measured = 0;
+    int inject_kind[$];
+    int fired[SEQS];
+    int caught[SEQS];
+    int expected[SEQS];
+    real worst[SEQS];
+    real total[SEQS];
+    real worst_all = 0.0;
+    real from_ns;
+    real to_ns;
+    int triggers[SEQS][$];
+    string kind_names[SEQS] = '{"duplicate", "loss", "out of order", "rogue"};
     int unsigned value;
     void'($value$plusargs("rounds=%d", rounds));
     slots = first + rounds * spacing + 50;
 
     bring_up();
-    sid_streams(20, 4, 4'hF);
+    sid_streams(20, 2, 4'hF);
 
-    // Port p carries stream 20 + p, one frame a slot, all four ports in step
+    // Stream 20 on ports 0 and 1, stream 21 on ports 2 and 3, replicas in every
+    // slot, the four frame ends of a slot at one instant. Injections rotate
+    // over the pairs and over a loss on both paths, a frame out of order on
+    // both paths and a rogue number on one path.
     grid_t0 = now_ns() + 3000.0;
     grid_skew = '{0.0, 0.0, 0.0, 0.0};
-    foreach (seq[p]) seq[p] = 0;
+    seq = '{100, 30000};
     for (int r = 0; r < rounds; r++) begin
       inject_slot.push_back(first + r * spacing);
-      inject_port.push_back(3 - r % 4);
+      inject_kind.push_back(r % 3);
     end
     for (int k = 0; k < slots; k++)
-      for (int p = 0; p < PORTS; p++) begin
-        bit dup = 0;
-        bit skip = 0;
+      for (int pair = 0; pair < 2; pair++) begin
+        int n = seq[pair];
+        int n_first = n;
+        int n_second = n;
+        int advance = 1;
         foreach (inject_slot[r])
-          if (inject_port[r] == p) begin
-            if (r % 2 == 0 && k == inject_slot[r]) dup = 1;
-            if (r % 2 == 1 && k == inject_slot[r] - 127) skip = 1;
-          end
-        if (dup) begin
-          void'(grid_put(p, k, stream_frame(20 + p, seq[p] - 1)));
-        end else begin
-          if (skip) seq[p]++;
-          void'(grid_put(p, k, stream_frame(20 + p, seq[p])));
-          seq[p]++;
-        end
+          if (r % 2 == pair)
+            case (inject_kind[r])
+              FT_LOST:
+                if (k == inject_slot[r] - 127) begin
+                  n_first = n + 1;
+                  n_second = n + 1;
+                  advance = 2;
+                end
+              FT_OOO:
+                if (k == inject_slot[r]) begin
+                  n_first = n + 1;
+                  n_second = n + 1;
+                  advance = 0;
+                end else if (k == inject_slot[r] + 1) begin
+                  n_first = n;
+                  n_second = n;
+                  advance = 2;
+                end
+              default:
+                if (k == inject_slot[r]) n_second = n + 5000;
+            endcase
+        void'(grid_put(2 * pair, k, stream_frame(20 + pair, n_first)));
+        void'(grid_put(2 * pair + 1, k, stream_frame(20 + pair, n_second)));
+        seq[pair] = n + advance;
       end
     start_traffic();
 
+    // Sequencers armed from before the first injection until after the last
     reg_write(TRG_LAT_MAX, 0);
-    for (int r = 0; r < rounds; r++) begin
-      real limit = grid_t0 + real'(inject_slot[r]) * GRID_NS + 1500.0;
-      int prior = pulse_edge[0].size();
-      wait_until_ns(grid_t0 + real'(inject_slot[r]) * GRID_NS - 700.0);
-      reg_write(TRG_ARM, 1);
-      arm_ns.push_back(last_write_ack_ns);
-      while (pulse_edge[0].size() == prior && now_ns() < limit) @(posedge core_clk);
-      edge_ns.push_back(pulse_edge[0].size() > prior ? pulse_edge[0][prior] : -1.0);
-    end
-    drain_ports(2000.0);
+    wait_until_ns(grid_t0 + real'(first - 100) * GRID_NS);
+    from_ns = now_ns() + 200.0;
+    ft_rearm = 1;
+    fork
+      ft_rearm_loop();
+    join_none
+    wait_until_ns(grid_t0 + real'(slots - 20) * GRID_NS);
+    ft_rearm = 0;
+    to_ns = now_ns() - 200.0;
+    drain_ports(3000.0);
     void'(isl_frer_run());
 
-    for (int r = 0; r < rounds; r++) begin
-      int index = isl_frer_next_verdict(arm_ns[r], 3);
-      real event_ns;
-      real latency;
-      if (index < 0) begin
-        error($sformatf("round %0d: the model has no duplicate or loss after the arm", r));
-        continue;
+    // Every firing against a verdict of the model, from the TRIGGER record's
+    // event time; the latency is taken from the frame end's time at the pins
+    foreach (ring[i])
+      if (ring[i].word[0][19:16] == `ISL_REC_TRIGGER)
+        triggers[int'(ring[i].word[0][21:20])].push_back(i);
+    for (int q = 0; q < SEQS; q++) begin
+      fired[q] = 0;
+      caught[q] = 0;
+      worst[q] = 0.0;
+      total[q] = 0.0;
+      check(triggers[q].size() == pulse_edge[q].size(),
+            $sformatf("sequencer %0d: %0d TRIGGER records, %0d pulses", q, triggers[q].size(),
+                      pulse_edge[q].size()));
+      for (int k = 0; k < triggers[q].size() && k < pulse_edge[q].size(); k++) begin
+        record_t r = ring[triggers[q][k]];
+        real event_rtl = real'(r.word[1]) + real'(r.word[0][63:48]) / 65536.0;
+        int index = isl_frer_verdict_near(event_rtl, TOL_NS, 1 << q);
+        real latency;
+        checks++;
+        if (index < 0) begin
+          error($sformatf("sequencer %0d firing %0d: event at %0.3f ns, the model has no %s verdict there (section 20.2.2)",
+                          q, k, event_rtl, kind_names[q]));
+          continue;
+        end
+        latency = pulse_edge[q][k] - PERIOD_NS - isl_frame_time(index);
+        fired[q]++;
+        if (isl_frame_time(index) >= from_ns && isl_frame_time(index) < to_ns) caught[q]++;
+        total[q] += latency;
+        if (latency > worst[q]) worst[q] = latency;
+        if (latency > worst_all) worst_all = latency;
+        check(r.word[3][0] == 1, $sformatf("sequencer %0d firing %0d: TRIGGER record without the late bit at a delay of 1 ns",
+                                           q, k));
+        check(latency > 0.0 && latency < 100.0,
+              $sformatf("MISSED TARGET: sequencer %0d firing %0d, %s verdict of port %0d at %0.3f ns decided %0.2f ns after it, the default delay is 100 ns",
+                        q, k, kind_names[q], isl_frame_port(index), isl_frame_time(index), latency));
       end
-      event_ns = isl_frame_time(index);
-      check(event_ns > grid_t0 + real'(inject_slot[r]) * GRID_NS - 10.0 &&
-            event_ns < grid_t0 + real'(inject_slot[r]) * GRID_NS + 60.0,
-            $sformatf("round %0d: first verdict of the model at %0.2f ns, not the injected frame",
-                      r, event_ns));
-      check(isl_frer_verdict(index) == ((r % 2 == 0) ? 1 : 2),
-            $sformatf("round %0d: model verdict %0d", r, isl_frer_verdict(index)));
-      if (edge_ns[r] < 0.0) begin
-        error($sformatf("round %0d: no trig_out pulse for the FRER event at %0.2f ns (section 19.2.4)",
-                        r, event_ns));
-        continue;
-      end
-      latency = edge_ns[r] - PERIOD_NS - event_ns;
-      measured++;
-      total += latency;
-      if (latency > worst) worst = latency;
-      check(latency > 0.0, $sformatf("round %0d: trig_out at %0.2f ns, ahead of the event at %0.2f ns",
-                                     r, edge_ns[r], event_ns));
     end
+
+    // Every loss, reordering and rogue verdict of the armed span fired
+    for (int q = 1; q < SEQS; q++) begin
+      expected[q] = isl_frer_verdict_count(from_ns, to_ns, 1 << q);
+      check(expected[q] >= rounds / 3, $sformatf("stimulus: %0d %s verdicts in the model", expected[q],
+                                                kind_names[q]));
+      check(caught[q] == expected[q],
+            $sformatf("sequencer %0d: %0d firings on the %0d %s verdicts of the armed span", q,
+                      caught[q], expected[q], kind_names[q]));
+    end
+    check(fired[0] >= 100, $sformatf("stimulus: %0d firings on duplicates", fired[0]));
+    for (int q = 0; q < SEQS; q++)
+      if (fired[q] > 0)
+        $display("MEASURE %s: FRER %s verdicts, decision latency from the deciding octet at the pins: worst %0.2f ns, mean %0.2f ns over %0d firings",
+                 test_name, kind_names[q], worst[q], total[q] / fired[q], fired[q]);
     reg_read(TRG_LAT_MAX, value);
-    $display("MEASURE %s: FRER decision latency from the deciding octet at the pins, four ports of 64-octet frames in step: worst %0.2f ns, mean %0.2f ns over %0d firings; LAT_MAX %0d ns",
-             test_name, worst, (measured > 0) ? total / measured : 0.0, measured, value);
-    check(worst < 100.0, $sformatf("MISSED TARGET: FRER decision latency %0.2f ns, the target is below 100 ns",
-                                   worst));
+    $display("MEASURE %s: worst FRER decision latency %0.2f ns over %0d firings, four ports of 64-octet frames with frame ends bunched, LATCOMP 0; LAT_MAX %0d ns",
+             test_name, worst_all, fired[0] + fired[1] + fired[2] + fired[3], value);
+    check(value < 100, $sformatf("MISSED TARGET: LAT_MAX %0d ns, an event decided 100 ns or more after its time (section 19.2.5)",
+                                 value));
     reg_read(TRG_FIRES, value);
-    check(value == rounds, $sformatf("FIRES %0d after %0d arms", value, rounds));
-    finish_test(3 * rounds);
+    check(value == pulse_edge[0].size() + pulse_edge[1].size() + pulse_edge[2].size() +
+                   pulse_edge[3].size(),
+          $sformatf("FIRES %0d, %0d pulses", value, pulse_edge[0].size() + pulse_edge[1].size() +
+                    pulse_edge[2].size() + pulse_edge[3].size()));
+    finish_test(200);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -650,15 +721,19 @@
           reg_write(`SW_ISL_CORR_HIST_SHIFT(q), 12);
           isl_corr_pair(q, 1, q, 4, 0, 12);
         end
-      // Sequencer 0: one FRER duplicate or loss on any port, fired 1 ns after it
-      "frer_trig": begin
-        reg_write(TRG_SEQ0 + 32'h40, (32'h3 << 16) | (4'hF << 4) | 3);
-        reg_write(TRG_SEQ0 + 32'h44, 1);
-        reg_write(TRG_SEQ0 + 32'h00, 0);
-        reg_write(TRG_SEQ0 + 32'h04, 1);
-        reg_write(TRG_SEQ0 + 32'h08, 4);
-      end
+      // Sequencer q: one FRER verdict with bit q on any port, fired 1 ns after it
+      "frer_trig":
+        for (int q = 0; q < SEQS; q++) begin
+          reg_write(`SW_ISL_TRG_MATCH(q, 0), `SW_ISL_TRG_MATCH_CLASS(`SW_ISL_TRG_CLASS_FRER) |
+                                             `SW_ISL_TRG_MATCH_PORTS(4'hF) |
+                                             `SW_ISL_TRG_MATCH_MASK(1 << q));
+          reg_write(`SW_ISL_TRG_COUNT(q, 0), 1);
+          reg_write(`SW_ISL_TRG_CTRL(q), `SW_ISL_TRG_CTRL_LAST(0));
+          reg_write(`SW_ISL_TRG_DELAY(q), 1);
+          reg_write(`SW_ISL_TRG_WIDTH(q), 1);
+        end
       "reset_core": reset_settings();
+      "reset_port": reset_port_settings();
       "step_all":   step_settings();
       default: ;
     endcase
