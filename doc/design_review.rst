@@ -66,7 +66,7 @@ The following table lists the findings of the first review.
      - State that outlives the lanes is compared across a step
      - serious
      - Lanes and held state use monotonic time, and the packer converts to linear time and the epoch
-     - ``unit/time_base`` and ``top/step`` (steps), ``unit/gate_mirror`` (steps with frames in flight), ``top/gate-step`` (gate bits of every record across a backward and a forward step), ``unit/trigger_seq`` and ``trig/step`` (a backward step between stage events), ``unit/lat_corr`` (a backward step between ingress and egress), ``anl/step-all`` (FRER, a trigger, the correlator and a snapshot across one backward step)
+     - ``unit/time_base`` and ``top/step`` (steps), ``unit/gate_mirror`` (steps with frames in flight), ``top/gate-step`` (gate bits of every record across a backward and a forward step), ``unit/trigger_seq`` and ``trig/step`` (a backward step between stage events), ``unit/lat_corr`` (a backward step between ingress and egress), ``anl/step-all`` (FRER, a trigger, the correlator and a snapshot across one backward step), ``trig/step-gate`` (gate lists, a FRER stream and four armed sequencers across one backward step with frames in flight, against the trigger model)
    * - DR-09
      - FRER forwarding misses non-adjacent updates and software writes
      - serious
@@ -76,12 +76,12 @@ The following table lists the findings of the first review.
      - A one-sided reset of the receive FIFO replays stale words
      - serious
      - The FIFO takes both resets, each carried to the other side by a reset synchronizer, so both pointers are zero before either side restarts
-     - ``unit/async_fifo`` (each reset alone in traffic), ``integ/smoke``, ``top/reset-port``, ``top/reset-core``, ``anl/reset-core`` (a core reset alone with the analysis units busy)
+     - ``unit/async_fifo`` (each reset alone in traffic), ``integ/smoke``, ``top/reset-port``, ``top/reset-core``, ``anl/reset-core`` (a core reset alone with the analysis units busy), ``anl/reset-port`` (a port reset alone with FRER replicas on that port and another and a preemptable frame open)
    * - DR-11
      - FRER overloads with bunched events
      - serious
      - Reads on demand every cycle with a write-back buffer
-     - ``unit/frer`` (four frame ends in one cycle, 8 cycles for the fourth), ``trig/latency`` (decision latency under load)
+     - ``unit/frer`` (four frame ends in one cycle, 8 cycles for the fourth), ``trig/latency`` (decision latency under load), ``anl/frer-trig`` (every kind of FRER verdict with four ports' frame ends bunched, each decision against 100 ns), ``trig/ontime`` (FRER stages at the 100 ns delay, every edge in its exact cycle)
    * - DR-12
      - Time sync misses 1.0 ns at small frequency offsets
      - serious

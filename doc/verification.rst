@@ -289,9 +289,12 @@ The following table lists the event and trigger tests of ``tb_trig``.
 Target                          What it checks
 ==============================  =====================================================
 ``test-trig-selftest``          the trigger model against hand-computed cases
-``test-trig-ontime``            80 trigger edges at delays of 100, 115, 250 and
-                                1,000 ns with four ports deciding in one batch,
-                                every edge in its exact cycle
+``test-trig-ontime``            trigger edges at delays of 100 and 250 ns on markers
+                                of four ports deciding in one batch, and on FRER
+                                duplicates, losses, reordered and rogue frames with
+                                the four ports' frame ends bunched, at the 100 ns
+                                default delay; every edge in the first cycle at or
+                                after the fire time that its TRIGGER record gives
 ``test-trig-latency``           decision latency per event class at full load,
                                 64-octet frames with a decision in every entry and
                                 64 to 9,216-octet frames
@@ -303,6 +306,13 @@ Target                          What it checks
 ``test-trig-late``              a delay shorter than the latency, late count, one
                                 firing per arm
 ``test-trig-step``              a backward step between two stage events
+``test-trig-step-gate``         gate lists on ports 2 and 3, a FRER stream bunched on
+                                four ports and four armed sequencers (closed gate,
+                                FRER reordering or rogue, a FRER duplicate after a
+                                timer, a window) across a step of -3 us with frames
+                                in flight, which moves the gates' phase by 1 us;
+                                every firing, edge and TRIGGER record against the
+                                trigger model with the gates on PTP time
 ``test-trig-stop``              triggered stop with the post-trigger count ending
                                 across buffer boundaries, STOPPED and drops after it
 ``test-trig-stop-axierr``       triggered stop with an AXI error in flight
@@ -328,8 +338,15 @@ Target                          What it checks
                                 reordering, rogue frames, the reset timeout, one
                                 stream from four ports, a clear meeting updates,
                                 all eight counters of every stream
-``test-anl-frer-trig``          a sequencer stage on FRER verdicts with bunched frame
-                                ends on four ports, decision latency
+``test-anl-frer-trig``          replicas of two streams on four ports of 64-octet
+                                frames at line rate with the frame ends of every
+                                slot bunched, losses, reordering and rogue frames
+                                injected; one sequencer per verdict kind at a delay
+                                of 1 ns, re-armed after every firing; every firing
+                                matched to a model verdict by its TRIGGER record,
+                                every loss, reordering and rogue verdict of the run
+                                fired on, each decision below 100 ns after its
+                                deciding octet at LATCOMP 0, LAT_MAX below 100 ns
 ``test-anl-stats``              a snapshot at a PTP time with four ports at line
                                 rate, a backward step before a second snapshot
 ``test-anl-corr``               two tap pairs, by stream and sequence and by
@@ -353,6 +370,17 @@ Target                          What it checks
                                 packer and sequencers at 0; then statistics with a
                                 snapshot, FRER and the correlator against models
                                 started at the reset, one firing for one arm
+``test-anl-reset-port``         a reset of port 0 alone 250 ns into an express frame,
+                                with a start fragment of another stream open there
+                                and replicas of stream 1 on ports 0 and 2 and of
+                                stream 2 on ports 1 and 3 at line rate; every frame
+                                record of ports 1 to 3 once at its time and their
+                                end event counters against the model, the port 0
+                                mPackets each once with one truncated, ABANDONED and
+                                CONT_NO_OPEN once, FRER counters of all three streams
+                                against the model, and two sequencers on duplicates
+                                of ports 1 and 3, armed in and after the reset, on
+                                time in their exact cycles
 ==============================  =====================================================
 
 The worst-case phase of ``test-top-throughput`` sends 60 us of 65-octet express
@@ -717,7 +745,9 @@ Target                        Result  Figures
                                       marker, PK_DROPS and PK_DROP_OCTETS equal
 ``test-top-reset-open``       pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                       1,307 records, no loss
-``test-trig-ontime``          pass    80 edges, each in its exact cycle
+``test-trig-ontime``          fail    every comparator edge on time in its exact cycle; 41 FRER
+                                      firings, up to 3.9 ns late with the four ports' frame ends
+                                      bunched (3.2)
 ``test-trig-latency``         pass    worst decision 88.5 ns in every class; a gate closed at the
                                       first data octet is timed with its DATA entry's other decisions
 ``test-trig-midframe``        pass    octets 15 (released at 16), 400, 1,000 and 9,215 on time
@@ -730,7 +760,10 @@ Target                        Result  Figures
 ``test-trig-latcomp-lane``    pass    worst decision 89.3 ns at the lane's LATCOMP limit
 ``test-trig-latcomp-marker``    pass    TRIGGER marker ahead of every later record at 89 ns
 ``test-anl-frer``             pass    7,425 analyzed frame ends, eight counters of every stream
-``test-anl-frer-trig``        fail    worst FRER decision 106.0 ns, mean 101.0 ns (3.2)
+``test-anl-frer-trig``        fail    worst FRER decision 106.3 ns over 931 firings (duplicates
+                                      mean 102.1 ns, losses 101.6, reordering 101.1, rogue
+                                      105.6 ns worst), LAT_MAX 106 ns; every loss, reordering and
+                                      rogue verdict fired on (3.2)
 ``test-anl-stats``            pass    snapshot rows 0 to 127 at two keys around a step
 ``test-anl-corr``             pass    1,585 and 1,600 latency samples, 198 timeouts
 ``test-anl-sid``              pass    16,384 keys, every frame record's handle
@@ -848,6 +881,12 @@ Test                       Issue
 ``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
                            takes up to 8 cycles there, so the decision comes up to
                            106 ns after the deciding octet
+``test-trig-ontime``       FRER firings at the 100 ns delay come up to 3.9 ns late for
+                           the same reason
+``test-trig-step-gate``    FRER firings at the 100 ns delay come up to 4.6 ns late for
+                           the same reason
+``test-anl-reset-port``    the two firings on duplicates of the ports not reset come
+                           4.6 ns late for the same reason
 ``coverage``               10 of 89 cover points are not hit, and 15 runs fail under
                            Verilator alone (3.1, 3.3)
 =========================  ================================================================

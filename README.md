@@ -178,8 +178,8 @@ measured each.
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
 | Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 88.5 ns | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 87.0 ns | `make test-trig-tin` |
-| Trigger decision for FRER verdicts, four ports' frame ends bunched | up to 106.0 ns, over the 100 ns default delay | `make test-anl-frer-trig` |
-| Trigger outputs against event time plus delay, 80 edges at four delays | every edge in its exact core cycle | `make test-trig-ontime` |
+| Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | up to 106.3 ns, over the 100 ns default delay | `make test-anl-frer-trig` |
+| Trigger outputs against event time plus delay, comparator and FRER stages | every comparator edge in its exact core cycle; FRER firings at 100 ns up to 3.9 ns late | `make test-trig-ontime` |
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
@@ -236,7 +236,9 @@ which gives each side of its ports half of the period.
 - An event held in the FRER stage behind bunched analyzed frame ends of four
   ports is decided up to 106 ns after its deciding octet, so a FRER trigger
   with the 100 ns default delay fires late and is counted late
-  (`test-anl-frer-trig`). Every other event class is decided within 88.5 ns.
+  (`test-anl-frer-trig`, and the FRER firings of `test-trig-ontime`,
+  `test-trig-step-gate` and `test-anl-reset-port`). Every other event class
+  is decided within 88.5 ns.
   The microarchitecture gives a FRER analyzer beside the event lane that
   removes this wait. Only its verdict stages are built, and they are tested
   alone (`test-unit-frer_verdict`, `test-unit-frer_verdict_global`) but are
