@@ -755,6 +755,9 @@ Target                        Result  Figures
 ``test-trig-tin``             pass    worst decision 87.0 ns
 ``test-trig-late``            pass    late firings counted, one firing per arm
 ``test-trig-step``            pass    a -40 us step between stage events
+``test-trig-step-gate``       fail    13 closed-gate firings across the -3 us step, each on time
+                                      in its exact cycle, the timer and window sequencers as the
+                                      model gives; 10 FRER firings up to 4.6 ns late (3.2)
 ``test-trig-stop``            pass    23 stops, 17 across a buffer boundary
 ``test-trig-stop-axierr``     pass    5 DMA restarts with their markers
 ``test-trig-latcomp-lane``    pass    worst decision 89.3 ns at the lane's LATCOMP limit
@@ -772,6 +775,11 @@ Target                        Result  Figures
                                       TRIGGER record for one arm
 ``test-anl-step-all``         pass    4,738 analyzed frame ends, 1,176 latency samples, the
                                       deciding loss 7.1 us after the step, one firing on time
+``test-anl-reset-port``       fail    7,904 mPackets, every record of ports 1 to 3 at its time,
+                                      one truncated record on port 0, ABANDONED and CONT_NO_OPEN
+                                      once, FRER and end event counters as the model gives, port 0
+                                      locked again 23.8 us after its reset; both firings 4.6 ns
+                                      late (3.2)
 ``test-anl-reset-core``       pass    55 frames outstanding at the reset, every counter 0 after
                                       it, then 3,554 analyzed frame ends and 882 latency samples
                                       against the models, one firing
@@ -816,7 +824,8 @@ Left out are the self-tests, which run without the design, the timing tests,
 the LATCOMP limit tests and ``test-anl-sid`` for their length,
 ``test-trig-latency`` and ``test-anl-frer-trig``, and the gate, drop, mode,
 fragment-wrap and reset tests added with the gate and exactly-once work, which
-are not yet in the runs. ``test-top-gate``, run once by hand in the coverage
+are not yet in the runs, nor are ``test-trig-step-gate`` and
+``test-anl-reset-port``. ``test-top-gate``, run once by hand in the coverage
 build, fails under Verilator with 444 model errors on port 3 from 178 us on,
 where it passes in the simulator. The following runs also fail under Verilator
 alone (section 3.3), so their data is not counted and the target fails: the
