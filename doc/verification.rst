@@ -127,6 +127,19 @@ except in the first 2,000 ns after a step request, within 100 ns of the step
 instant and from the COMMIT write until PENDING has been read, and there
 either reading is accepted. A truncated record must carry code 0.
 
+The trigger model orders the events of every port and the trigger inputs by
+time and port, runs the four sequencers over them and gives every firing its
+event time, its fire time and the latest start of its decision cycle. That is
+the event time plus ``L_evt``, the largest LATCOMP and 2.56 ns x (9 + W) with a
+lane wait W of one cycle, the same for every event class, because the decision
+comes in the fifth cycle after the lane presents the event
+(Islander-TSN Microarchitecture, section 8.2). A firing whose fire time lies
+after that bound must assert ``trig_out`` on time, and ``tb_trig`` checks its
+edge against the first cycle whose core time is at or after the fire time in
+its TRIGGER record. The FRER field of an end event is the FRER model's verdict
+for that frame end, and the gate lists of the trigger model run on PTP time
+across a step.
+
 The interface specification fixes the time that a counter value stands for
 only to within one core cycle. The model therefore takes the difference between
 the first locked record and its exact first-octet time as a constant and holds
@@ -409,6 +422,10 @@ what the model assumes.
 ====================================================  ====================================================
 Question                                              Assumption
 ====================================================  ====================================================
+Does an express mPacket cut by a port reset complete  no, the tracker forgets the mPacket in progress
+a frame for FRER and the statistics (17.10, 18.2.1)   and gives no result. ``test-anl-reset-port`` cuts
+                                                      a frame without a stream handle and compares only
+                                                      the MPACKETS and TRUNC counters of that port
 Which instant a time counter value stands for         the rising edge that samples the word, as 5.5
 (sections 4.1 and 5.5)                                now states; the abstime test holds the constant
                                                       within 3 ns
