@@ -302,7 +302,7 @@ The following table lists the event and trigger tests of ``tb_trig``.
 Target                          What it checks
 ==============================  =====================================================
 ``test-trig-selftest``          the trigger model against hand-computed cases
-``test-trig-ontime``            trigger edges at delays of 100 and 250 ns on markers
+``test-trig-ontime``            trigger edges at delays of 115 and 1,000 ns on markers
                                 of four ports deciding in one batch, and on FRER
                                 duplicates, losses, reordered and rogue frames with
                                 the four ports' frame ends bunched, at the 100 ns

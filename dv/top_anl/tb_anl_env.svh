@@ -41,6 +41,15 @@
     endcase
   endfunction
 
+  function automatic longint pcs_word_index(int port);
+    case (port)
+      0: return u_pcs0.word_index;
+      1: return u_pcs1.word_index;
+      2: return u_pcs2.word_index;
+      default: return u_pcs3.word_index;
+    endcase
+  endfunction
+
   function automatic longint pcs_next_free(int port);
     case (port)
       0: return u_pcs0.next_free_slot();
@@ -100,6 +109,7 @@
     int           frag;
     bit           final_fragment;
     bit           bad_check;
+    bit           exact;
     int           lo;
     int           hi;
     byte unsigned frame[];
@@ -168,6 +178,7 @@
     m.kind = MP_EXPRESS;
     m.final_fragment = 1;
     m.bad_check = 0;
+    m.exact = 0;
     m.lo = 0;
     m.hi = length - 4;
     m.at_ns = at_ns;
@@ -222,7 +233,7 @@
     slot = pcs_next_free(port) + IFG_SLOTS;
     if (m.at_ns > 0.0) begin
       longint wanted = pcs_slot_nearest(port, core_release_fs + m.at_ns * 1.0e6) - 8;
-      if (wanted > slot) slot = wanted;
+      if (wanted > slot || m.exact) slot = wanted;
     end
     octet = new[sym_octet.size()];
     is_ctrl = new[sym_ctrl.size()];

@@ -379,14 +379,17 @@
 
   // Stream 2 on ports 1 and 3 and stream 1 on ports 0 and 2, replicas at line
   // rate. Port 0 stops before its reset, with a start fragment of stream 3
-  // open and an express frame cut by the reset; the continuation follows the
-  // reset, and stream 1 comes back on port 0 once its time is locked again.
+  // open and an express frame cut by the reset; the continuation starts in
+  // the first word after the reset, and stream 1 comes back on port 0 once
+  // its time is locked again.
   task automatic test_reset_port();
     real t0;
     real cut_ns;
     real arm_ns[2];
     int id_start;
     int id_cut;
+    int id_cont;
+    longint first_word;
     int cut_index;
     int relock_slot;
     int analyzed;
@@ -435,6 +438,10 @@
     arm_ns[0] = last_write_ack_ns;
     repeat (120) @(posedge rx_clk[RP_PORT]);
     rx_rst_n[RP_PORT] <= 1'b1;
+
+    // The receive side is released at the third edge, so the word at the
+    // fourth edge is the first that it takes
+    first_word = pcs_word_index(RP_PORT) + 4;
     isl_frame_truncate(cut_index, cut_ns);
     isl_frame_port_reset(RP_PORT);
     frame_a.kind = MP_CONT;
@@ -442,10 +449,16 @@
     frame_a.final_fragment = 1;
     frame_a.lo = 200;
     frame_a.hi = frame_a.frame.size();
-    frame_a.at_ns = now_ns() + 30.0;
-    void'(queue_job(RP_PORT, frame_a));
+    frame_a.at_ns = mono_ns(pcs_slot_time(RP_PORT, 8 * first_word + 8));
+    frame_a.exact = 1;
+    id_cont = queue_job(RP_PORT, frame_a);
     reg_write(TRG_ARM, 2);
     arm_ns[1] = last_write_ack_ns;
+
+    wait_job(id_cont);
+    check(sent_first_ns[id_cont] > frame_a.at_ns - 0.2 && sent_first_ns[id_cont] < frame_a.at_ns + 0.2,
+          $sformatf("stimulus: the continuation starts at %0.3f ns, not in the first word after the reset at %0.3f ns",
+                    sent_first_ns[id_cont], frame_a.at_ns));
 
     // Stream 1 again on port 0 once its time is locked
     do begin

@@ -49,7 +49,7 @@
 
   task automatic test_ontime();
     int rounds = 24;
-    int unsigned delays[SEQS] = '{100, 250, 100, 100};
+    int unsigned delays[SEQS] = '{115, 1000, 100, 100};
     int unsigned widths[SEQS] = '{1, 16, 4, 0};
     int prior[SEQS];
     int seq[ONTIME_STREAMS];
