@@ -384,7 +384,8 @@ Target                          What it checks
                                 snapshot, FRER and the correlator against models
                                 started at the reset, one firing for one arm
 ``test-anl-reset-port``         a reset of port 0 alone 250 ns into an express frame,
-                                with a start fragment of another stream open there
+                                with a start fragment of another stream open there,
+                                its continuation in the first word after the reset,
                                 and replicas of stream 1 on ports 0 and 2 and of
                                 stream 2 on ports 1 and 3 at line rate; every frame
                                 record of ports 1 to 3 once at its time and their
