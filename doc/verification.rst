@@ -390,8 +390,10 @@ Target                          What it checks
                                 stream 2 on ports 1 and 3 at line rate; every frame
                                 record of ports 1 to 3 once at its time and their
                                 end event counters against the model, the port 0
-                                mPackets each once with one truncated, ABANDONED and
-                                CONT_NO_OPEN once, FRER counters of all three streams
+                                mPackets each once with distinct SEQ, the cut one
+                                truncated with CHECK 3, the continuation with PT_SEQ
+                                and no FRAME_END, ABANDONED and CONT_NO_OPEN once,
+                                FRER counters of all three streams
                                 against the model, and two sequencers on duplicates
                                 of ports 1 and 3, armed in and after the reset, on
                                 time in their exact cycles

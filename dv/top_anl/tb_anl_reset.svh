@@ -395,6 +395,9 @@
     int analyzed;
     int seen[PORTS];
     int trunc_seen;
+    int start_seen;
+    int cont_seen;
+    bit seq_seen[longint];
     int unsigned value;
     int unsigned locked = 1 << (`SW_ISL_STATUS_PORT_LOCKED_SHIFT + RP_PORT);
     int unsigned pt_before[2];
@@ -489,6 +492,8 @@
     // port's mPackets each once with one truncated
     foreach (seen[p]) seen[p] = 0;
     trunc_seen = 0;
+    start_seen = 0;
+    cont_seen = 0;
     foreach (ring[i]) begin
       record_t r = ring[i];
       int p;
@@ -497,7 +502,28 @@
       p = int'(r.word[0][21:20]);
       t = real'(r.word[1]) + real'(r.word[0][63:48]) / 65536.0;
       if (p == RP_PORT) begin
-        if (r.word[2][28]) trunc_seen++;
+        checks++;
+        if (seq_seen.exists(r.word[2][63:32]))
+          error($sformatf("port %0d: two records with SEQ %0d", p, r.word[2][63:32]));
+        seq_seen[r.word[2][63:32]] = 1;
+        if (r.word[2][28]) begin
+          trunc_seen++;
+          check(r.word[2][15:14] == 3 && r.word[2][18:16] == MP_EXPRESS,
+                $sformatf("port %0d: the cut record has CHECK %0d and KIND %0d (section 6.7)", p,
+                          r.word[2][15:14], r.word[2][18:16]));
+        end
+        if (r.word[2][18:16] == MP_START) begin
+          start_seen++;
+          check(r.word[2][15:14] == CHECK_MCRC && !r.word[2][31],
+                $sformatf("port %0d: the open start fragment's record has CHECK %0d, FRAME_END %0d",
+                          p, r.word[2][15:14], r.word[2][31]));
+        end
+        if (r.word[2][18:16] == MP_CONT) begin
+          cont_seen++;
+          check(r.word[2][29] && !r.word[2][31],
+                $sformatf("port %0d: the continuation after the reset has PT_SEQ %0d and FRAME_END %0d (section 17.10)",
+                          p, r.word[2][29], r.word[2][31]));
+        end
       end else begin
         checks++;
         if (seen[p] < sent_first_by_port[p].size())
@@ -513,6 +539,9 @@
                                                    p, seen[p], mpackets_sent[p]));
     check(trunc_seen == 1, $sformatf("port %0d: %0d truncated records for one cut mPacket", RP_PORT,
                                      trunc_seen));
+    check(start_seen == 1 && cont_seen == 1,
+          $sformatf("port %0d: %0d start fragment and %0d continuation records, one of each sent",
+                    RP_PORT, start_seen, cont_seen));
 
     // End events: the other ports' counters as the model gives them, the
     // reset port's mPackets and truncations counted once
