@@ -397,6 +397,9 @@ Target                          What it checks
                                 against the model, and two sequencers on duplicates
                                 of ports 1 and 3, armed in and after the reset, on
                                 time in their exact cycles
+``test-anl-reset-port-word7``   the same with the continuation's ``/S/`` in lane 3 of
+                                the seventh word after the reset's release, where
+                                the ordinary placement puts it
 ==============================  =====================================================
 
 The worst-case phase of ``test-top-throughput`` sends 60 us of 65-octet express
@@ -916,6 +919,10 @@ Test                       Issue
                            the same reason
 ``test-anl-reset-port``    the two firings on duplicates of the ports not reset come
                            4.6 ns late for the same reason
+``test-anl-reset-port-``   the continuation whose ``/S/`` is in the seventh word after
+``word7``                  the port reset is neither recorded nor counted, while the
+                           same mPacket in the first word and in about the twelfth is
+                           received
 ``coverage``               10 of 89 cover points are not hit, and 15 runs fail under
                            Verilator alone (3.1, 3.3)
 =========================  ================================================================

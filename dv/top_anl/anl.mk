@@ -9,13 +9,13 @@ ANL_REGS  := $(BUILD)/top_anl/sw/isl_tsn_regs.svh
 $(ANL_REGS): sw/isl_tsn_regs.h dv/scripts/regs2svh.py
 	mkdir -p $(dir $@) && python3 dv/scripts/regs2svh.py $< $@
 
-# test, seed, plusargs
-anl_run = mkdir -p $(BUILD)/top_anl/$(1) && $(SIM_RUN) $(BUILD)/top_anl/$(1) $(2) $(ANL_FILES) tb_anl \
-          $(ANL_MODEL) -- +incdir+$(BUILD)/top_anl/sw +test=$(1) $(3)
+# test, seed, plusargs, build folder when not the test's name
+anl_run = mkdir -p $(BUILD)/top_anl/$(or $(4),$(1)) && $(SIM_RUN) $(BUILD)/top_anl/$(or $(4),$(1)) \
+          $(2) $(ANL_FILES) tb_anl $(ANL_MODEL) -- +incdir+$(BUILD)/top_anl/sw +test=$(1) $(3)
 
 ANL_TESTS := test-anl-selftest test-anl-frer test-anl-frer-trig test-anl-stats test-anl-corr \
              test-anl-sid test-anl-sid-full test-anl-reset-core test-anl-reset-port \
-             test-anl-step-all
+             test-anl-reset-port-word7 test-anl-step-all
 
 .PHONY: $(ANL_TESTS) test-anl
 
@@ -49,6 +49,11 @@ test-anl-reset-core:
 
 test-anl-reset-port:
 	$(call anl_run,reset_port,59,)
+
+# The continuation after the port reset with its /S/ in lane 3 of the seventh
+# word, where the ordinary placement puts it
+test-anl-reset-port-word7:
+	$(call anl_run,reset_port,59,+cont_word=7 +cont_lane=3,reset_port_word7)
 
 test-anl-step-all:
 	$(call anl_run,step_all,58,)

@@ -404,7 +404,11 @@
     longint unsigned wide;
     mpacket_t frame_a;
     mpacket_t cut;
+    int cont_word = 4;
+    int cont_lane = 0;
 
+    void'($value$plusargs("cont_word=%d", cont_word));
+    void'($value$plusargs("cont_lane=%d", cont_lane));
     bring_up();
     sid_streams(1, 3, 4'hF);
     for (int s = 1; s <= 3; s++) frer_command(`SW_ISL_FRER_CMD_CLEAR, s);
@@ -443,8 +447,9 @@
     rx_rst_n[RP_PORT] <= 1'b1;
 
     // The receive side is released at the third edge, so the word at the
-    // fourth edge is the first that it takes
-    first_word = pcs_word_index(RP_PORT) + 4;
+    // fourth edge is the first that it takes. A plusarg moves the
+    // continuation's /S/ to a later word and lane.
+    first_word = pcs_word_index(RP_PORT) + cont_word;
     isl_frame_truncate(cut_index, cut_ns);
     isl_frame_port_reset(RP_PORT);
     frame_a.kind = MP_CONT;
@@ -452,7 +457,7 @@
     frame_a.final_fragment = 1;
     frame_a.lo = 200;
     frame_a.hi = frame_a.frame.size();
-    frame_a.at_ns = mono_ns(pcs_slot_time(RP_PORT, 8 * first_word + 8));
+    frame_a.at_ns = mono_ns(pcs_slot_time(RP_PORT, 8 * first_word + cont_lane + 8));
     frame_a.exact = 1;
     id_cont = queue_job(RP_PORT, frame_a);
     reg_write(TRG_ARM, 2);
@@ -460,8 +465,8 @@
 
     wait_job(id_cont);
     check(sent_first_ns[id_cont] > frame_a.at_ns - 0.2 && sent_first_ns[id_cont] < frame_a.at_ns + 0.2,
-          $sformatf("stimulus: the continuation starts at %0.3f ns, not in the first word after the reset at %0.3f ns",
-                    sent_first_ns[id_cont], frame_a.at_ns));
+          $sformatf("stimulus: the continuation starts at %0.3f ns, not at %0.3f ns in word %0d after the reset",
+                    sent_first_ns[id_cont], frame_a.at_ns, cont_word));
 
     // Stream 1 again on port 0 once its time is locked
     do begin

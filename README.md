@@ -245,6 +245,9 @@ which gives each side of its ports half of the period.
   not yet part of the block. Synthesized alone, outside the make targets,
   they meet 2,560 ps by 6 ps in the estimate, with the latest path in V2, to
   which stage G's forward mux is still to be added.
+- An mPacket whose `/S/` is in the seventh receive word after a port reset
+  ends is neither recorded nor counted, while the same mPacket in the first
+  word after the reset is received (`test-anl-reset-port-word7`).
 - Two of the four mutant rows drawn in the FRER verdict stages (68 and 69)
   survive `test-unit-frer_verdict`, and neither is proved equivalent. Row 68
   sets row offsets of the command positions, which only a row builder reads,
