@@ -803,6 +803,9 @@ Target                        Result  Figures
                                       once, FRER and end event counters as the model gives, port 0
                                       locked again 23.8 us after its reset; both firings 4.6 ns
                                       late (3.2)
+``test-anl-reset-port-word7`` fail    the continuation in the seventh word after the reset gives
+                                      no record and no count: port 0 one record and one MPACKETS
+                                      short, CONT_NO_OPEN + 0 (3.2)
 ``test-anl-reset-core``       pass    55 frames outstanding at the reset, every counter 0 after
                                       it, then 3,554 analyzed frame ends and 882 latency samples
                                       against the models, one firing
