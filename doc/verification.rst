@@ -709,107 +709,107 @@ bound.
 
 The following table gives the outcome of each test.
 
-============================  ======  ==========================================================
-Target                        Result  Figures
-============================  ======  ==========================================================
-``test-top-selftest``         pass    240 wire runs, AXI model 82 % of beats accepted
-``test-top-smoke``            pass    4 frames, every field, interrupt raised
-``test-top-abstime``          pass    ``pps_out`` on time to the cycle, timestamp constant -0.027 to
-                                      0.032 ns against the exact first-octet time
-``test-top-throughput``       pass    124.6 M mPackets/s at 100.0 Gb/s of wire for 60 us, AXI
-                                      data 112.8 Gb/s (56.4 % of cycles), 8,084 records, no drop
-``test-top-timing``           pass    worst port error 0.016 ns, worst pair 0.016 ns
-``test-top-timing-sweep``     fail    +10 and -10 ppm disagree by 1.11 ns
-``test-top-silent``           pass    93.3 M records/s on three ports, longest completion gap
-                                      1.67 us
-``test-top-tie``              pass    120 equal keys, all in port order
-``test-top-step``             pass    2 markers, 741 records with epoch and linear time checked
-``test-top-bufends``          pass    pads of 0 to 56 octets all seen within 20 us
-``test-top-timer``            pass    timer close 12.5 us after the frame (timeout 10.24 us),
-                                      then 123.6 M records/s with no drop
-``test-top-axierr``           pass    159 records lost to the error, all counted by the marker
-``test-top-reset-port``       pass    four resets, four truncated records, first mPackets kept
-``test-top-reset-core``       pass    first-cycle read accepted, 609 records in a stop marker
-                                      (601 expected, 8 within 200 ns of the key)
-``test-top-bigrec``           pass    4 records counted by staging markers
-``test-top-lines``            pass    32 line events, 4 before configuration not reported
-``test-top-stall``            pass    2,656 records dropped by the packer, none by the builders
-``test-top-clockloss``        pass    three truncated records, BLD_TRUNCATED 3, no other loss
-``test-top-config``           pass    136 and 175 mPackets filtered as the model counts
-``test-top-random``           pass    seeds 21, 22 and 23, design from a random start state, gate
-                                      bits and time left code of 435 to 677 records checked
-``test-top-gate``             pass    gate bits and time left code of 1,386 records checked (37
-                                      distinct codes), 480 frames in a closed gate, 21 closing
-                                      inside them (GUARD), 141 with PT_GATE, 106 in a held entry,
-                                      the tracker's GATE_CLOSE and GATE_RESUME counts as the
-                                      model's
-``test-top-gate-change``      pass    gate bits and time left code of 2,528 records checked, 8
-                                      frames across a change, 636 time left values cut at a change,
-                                      32 in the held entry of an extended last cycle, four commits
-                                      refused for their lead and four admin writes refused while a
-                                      change was pending
-``test-top-gate-step``        pass    gate bits and time left code of 1,215 records checked, 8
-                                      frames across a step or change, two step markers
-``test-top-pcapng``           pass    154 frames written, 154 decoded by tshark
-``test-top-closetable``       pass    64 bursts outstanding at most, 105 of 105 buffers closed by
-                                      the timer, 2,237 drops all in 3 staging markers
-``test-top-preempt-errors``   pass    177 records, every field and the analysis fields checked
-``test-top-verilator``        pass    smoke, bufends, timer, closetable and config under Verilator
-``test-top-fragwrap``         pass    4 FRAG_COUNT decisions a port, 1,160 records, the tracker
-                                      counters of every port equal to the model's
-``test-top-modes``            pass    12 adoptions across 3 applies, 1,176 records checked, 465
-                                      of them with a stream table hit under all four methods,
-                                      POST_COUNT 114 between TRIGGER and STOPPED, 71 records in
-                                      the stop marker
-``test-top-dropend``          pass    8 staging markers with no record after them, at the host
-                                      at most 9.9 us after their first record (18.2 us allowed)
-``test-top-dropmix``          pass    4,154 records dropped by the builders, all in 4 builder
-                                      markers dropped in staging, 9,814 records in the packer
-                                      marker, PK_DROPS and PK_DROP_OCTETS equal
-``test-top-reset-open``       pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
-                                      1,307 records, no loss
-``test-trig-ontime``          fail    every comparator edge on time in its exact cycle; 41 FRER
-                                      firings, up to 3.9 ns late with the four ports' frame ends
-                                      bunched (3.2)
-``test-trig-latency``         pass    worst decision 88.5 ns in every class; a gate closed at the
-                                      first data octet is timed with its DATA entry's other decisions
-``test-trig-midframe``        pass    octets 15 (released at 16), 400, 1,000 and 9,215 on time
-``test-trig-window``          pass    windows expire on tokens with every port idle
-``test-trig-tin``             pass    worst decision 87.0 ns
-``test-trig-late``            pass    late firings counted, one firing per arm
-``test-trig-step``            pass    a -40 us step between stage events
-``test-trig-step-gate``       fail    13 closed-gate firings across the -3 us step, each on time
-                                      in its exact cycle, the timer and window sequencers as the
-                                      model gives; 10 FRER firings up to 4.6 ns late (3.2)
-``test-trig-stop``            pass    23 stops, 17 across a buffer boundary
-``test-trig-stop-axierr``     pass    5 DMA restarts with their markers
-``test-trig-latcomp-lane``    pass    worst decision 89.3 ns at the lane's LATCOMP limit
-``test-trig-latcomp-marker``    pass    TRIGGER marker ahead of every later record at 89 ns
-``test-anl-frer``             pass    7,425 analyzed frame ends, eight counters of every stream
-``test-anl-frer-trig``        fail    worst FRER decision 106.3 ns over 931 firings (duplicates
-                                      mean 102.1 ns, losses 101.6, reordering 101.1, rogue
-                                      105.6 ns worst), LAT_MAX 106 ns; every loss, reordering and
-                                      rogue verdict fired on (3.2)
-``test-anl-stats``            pass    snapshot rows 0 to 127 at two keys around a step
-``test-anl-corr``             pass    1,585 and 1,600 latency samples, 198 timeouts
-``test-anl-sid``              pass    16,384 keys, every frame record's handle
-``test-anl-sid-full``         pass    ninth key of a bucket pair refused with FULL
-``test-trig-reset-core``      pass    no firing and counters at 0 after the reset, then one
-                                      TRIGGER record for one arm
-``test-anl-step-all``         pass    4,738 analyzed frame ends, 1,176 latency samples, the
-                                      deciding loss 7.1 us after the step, one firing on time
-``test-anl-reset-port``       fail    7,904 mPackets, every record of ports 1 to 3 at its time,
-                                      one truncated record on port 0, ABANDONED and CONT_NO_OPEN
-                                      once, FRER and end event counters as the model gives, port 0
-                                      locked again 23.8 us after its reset; both firings 4.6 ns
-                                      late (3.2)
-``test-anl-reset-port-word7`` fail    the continuation in the seventh word after the reset gives
-                                      no record and no count: port 0 one record and one MPACKETS
-                                      short, CONT_NO_OPEN + 0 (3.2)
-``test-anl-reset-core``       pass    55 frames outstanding at the reset, every counter 0 after
-                                      it, then 3,554 analyzed frame ends and 882 latency samples
-                                      against the models, one firing
-============================  ======  ==========================================================
+=============================  ======  ==========================================================
+Target                         Result  Figures
+=============================  ======  ==========================================================
+``test-top-selftest``          pass    240 wire runs, AXI model 82 % of beats accepted
+``test-top-smoke``             pass    4 frames, every field, interrupt raised
+``test-top-abstime``           pass    ``pps_out`` on time to the cycle, timestamp constant -0.027 to
+                                       0.032 ns against the exact first-octet time
+``test-top-throughput``        pass    124.6 M mPackets/s at 100.0 Gb/s of wire for 60 us, AXI
+                                       data 112.8 Gb/s (56.4 % of cycles), 8,084 records, no drop
+``test-top-timing``            pass    worst port error 0.016 ns, worst pair 0.016 ns
+``test-top-timing-sweep``      fail    +10 and -10 ppm disagree by 1.11 ns
+``test-top-silent``            pass    93.3 M records/s on three ports, longest completion gap
+                                       1.67 us
+``test-top-tie``               pass    120 equal keys, all in port order
+``test-top-step``              pass    2 markers, 741 records with epoch and linear time checked
+``test-top-bufends``           pass    pads of 0 to 56 octets all seen within 20 us
+``test-top-timer``             pass    timer close 12.5 us after the frame (timeout 10.24 us),
+                                       then 123.6 M records/s with no drop
+``test-top-axierr``            pass    159 records lost to the error, all counted by the marker
+``test-top-reset-port``        pass    four resets, four truncated records, first mPackets kept
+``test-top-reset-core``        pass    first-cycle read accepted, 609 records in a stop marker
+                                       (601 expected, 8 within 200 ns of the key)
+``test-top-bigrec``            pass    4 records counted by staging markers
+``test-top-lines``             pass    32 line events, 4 before configuration not reported
+``test-top-stall``             pass    2,656 records dropped by the packer, none by the builders
+``test-top-clockloss``         pass    three truncated records, BLD_TRUNCATED 3, no other loss
+``test-top-config``            pass    136 and 175 mPackets filtered as the model counts
+``test-top-random``            pass    seeds 21, 22 and 23, design from a random start state, gate
+                                       bits and time left code of 435 to 677 records checked
+``test-top-gate``              pass    gate bits and time left code of 1,386 records checked (37
+                                       distinct codes), 480 frames in a closed gate, 21 closing
+                                       inside them (GUARD), 141 with PT_GATE, 106 in a held entry,
+                                       the tracker's GATE_CLOSE and GATE_RESUME counts as the
+                                       model's
+``test-top-gate-change``       pass    gate bits and time left code of 2,528 records checked, 8
+                                       frames across a change, 636 time left values cut at a change,
+                                       32 in the held entry of an extended last cycle, four commits
+                                       refused for their lead and four admin writes refused while a
+                                       change was pending
+``test-top-gate-step``         pass    gate bits and time left code of 1,215 records checked, 8
+                                       frames across a step or change, two step markers
+``test-top-pcapng``            pass    154 frames written, 154 decoded by tshark
+``test-top-closetable``        pass    64 bursts outstanding at most, 105 of 105 buffers closed by
+                                       the timer, 2,237 drops all in 3 staging markers
+``test-top-preempt-errors``    pass    177 records, every field and the analysis fields checked
+``test-top-verilator``         pass    smoke, bufends, timer, closetable and config under Verilator
+``test-top-fragwrap``          pass    4 FRAG_COUNT decisions a port, 1,160 records, the tracker
+                                       counters of every port equal to the model's
+``test-top-modes``             pass    12 adoptions across 3 applies, 1,176 records checked, 465
+                                       of them with a stream table hit under all four methods,
+                                       POST_COUNT 114 between TRIGGER and STOPPED, 71 records in
+                                       the stop marker
+``test-top-dropend``           pass    8 staging markers with no record after them, at the host
+                                       at most 9.9 us after their first record (18.2 us allowed)
+``test-top-dropmix``           pass    4,154 records dropped by the builders, all in 4 builder
+                                       markers dropped in staging, 9,814 records in the packer
+                                       marker, PK_DROPS and PK_DROP_OCTETS equal
+``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
+                                       1,307 records, no loss
+``test-trig-ontime``           fail    every comparator edge on time in its exact cycle; 41 FRER
+                                       firings, up to 3.9 ns late with the four ports' frame ends
+                                       bunched (3.2)
+``test-trig-latency``          pass    worst decision 88.5 ns in every class; a gate closed at the
+                                       first data octet is timed with its DATA entry's other decisions
+``test-trig-midframe``         pass    octets 15 (released at 16), 400, 1,000 and 9,215 on time
+``test-trig-window``           pass    windows expire on tokens with every port idle
+``test-trig-tin``              pass    worst decision 87.0 ns
+``test-trig-late``             pass    late firings counted, one firing per arm
+``test-trig-step``             pass    a -40 us step between stage events
+``test-trig-step-gate``        fail    13 closed-gate firings across the -3 us step, each on time
+                                       in its exact cycle, the timer and window sequencers as the
+                                       model gives; 10 FRER firings up to 4.6 ns late (3.2)
+``test-trig-stop``             pass    23 stops, 17 across a buffer boundary
+``test-trig-stop-axierr``      pass    5 DMA restarts with their markers
+``test-trig-latcomp-lane``     pass    worst decision 89.3 ns at the lane's LATCOMP limit
+``test-trig-latcomp-marker``     pass    TRIGGER marker ahead of every later record at 89 ns
+``test-anl-frer``              pass    7,425 analyzed frame ends, eight counters of every stream
+``test-anl-frer-trig``         fail    worst FRER decision 106.3 ns over 931 firings (duplicates
+                                       mean 102.1 ns, losses 101.6, reordering 101.1, rogue
+                                       105.6 ns worst), LAT_MAX 106 ns; every loss, reordering and
+                                       rogue verdict fired on (3.2)
+``test-anl-stats``             pass    snapshot rows 0 to 127 at two keys around a step
+``test-anl-corr``              pass    1,585 and 1,600 latency samples, 198 timeouts
+``test-anl-sid``               pass    16,384 keys, every frame record's handle
+``test-anl-sid-full``          pass    ninth key of a bucket pair refused with FULL
+``test-trig-reset-core``       pass    no firing and counters at 0 after the reset, then one
+                                       TRIGGER record for one arm
+``test-anl-step-all``          pass    4,738 analyzed frame ends, 1,176 latency samples, the
+                                       deciding loss 7.1 us after the step, one firing on time
+``test-anl-reset-port``        fail    7,904 mPackets, every record of ports 1 to 3 at its time,
+                                       one truncated record on port 0, ABANDONED and CONT_NO_OPEN
+                                       once, FRER and end event counters as the model gives, port 0
+                                       locked again 23.8 us after its reset; both firings 4.6 ns
+                                       late (3.2)
+``test-anl-reset-port-word7``  fail    the continuation in the seventh word after the reset gives
+                                       no record and no count: port 0 one record and one MPACKETS
+                                       short, CONT_NO_OPEN + 0 (3.2)
+``test-anl-reset-core``        pass    55 frames outstanding at the reset, every counter 0 after
+                                       it, then 3,554 analyzed frame ends and 882 latency samples
+                                       against the models, one firing
+=============================  ======  ==========================================================
 
 The following table gives the timestamp agreement of identical frames, as the
 difference of each port's error against the exact arrival time. The raw
@@ -908,27 +908,27 @@ Cover point                                       Test that must reach it
 
 The following table lists the failing tests and the open findings.
 
-=========================  ================================================================
-Test                       Issue
-=========================  ================================================================
-``test-top-timing-sweep``  below about 25 ppm the servo has no beat flip within 100 us, so
-                           ports keep their acquisition error of up to 0.64 ns
-``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
-                           takes up to 8 cycles there, so the decision comes up to
-                           106 ns after the deciding octet
-``test-trig-ontime``       FRER firings at the 100 ns delay come up to 3.9 ns late for
-                           the same reason
-``test-trig-step-gate``    FRER firings at the 100 ns delay come up to 4.6 ns late for
-                           the same reason
-``test-anl-reset-port``    the two firings on duplicates of the ports not reset come
-                           4.6 ns late for the same reason
-``test-anl-reset-port-``   the continuation whose ``/S/`` is in the seventh word after
-``word7``                  the port reset is neither recorded nor counted, while the
-                           same mPacket in the first word and in about the twelfth is
-                           received
-``coverage``               10 of 89 cover points are not hit, and 15 runs fail under
-                           Verilator alone (3.1, 3.3)
-=========================  ================================================================
+=============================  ================================================================
+Test                           Issue
+=============================  ================================================================
+``test-top-timing-sweep``      below about 25 ppm the servo has no beat flip within 100 us, so
+                               ports keep their acquisition error of up to 0.64 ns
+``test-anl-frer-trig``         an event held in FRER behind four bunched analyzed frame ends
+                               takes up to 8 cycles there, so the decision comes up to
+                               106 ns after the deciding octet
+``test-trig-ontime``           FRER firings at the 100 ns delay come up to 3.9 ns late for
+                               the same reason
+``test-trig-step-gate``        FRER firings at the 100 ns delay come up to 4.6 ns late for
+                               the same reason
+``test-anl-reset-port``        the two firings on duplicates of the ports not reset come
+                               4.6 ns late for the same reason
+``test-anl-reset-port-word7``  the continuation whose ``/S/`` is in the seventh word after
+                               the port reset is neither recorded nor counted, while the
+                               same mPacket in the first word and in about the twelfth is
+                               received
+``coverage``                   10 of 89 cover points are not hit, and 15 runs fail under
+                               Verilator alone (3.1, 3.3)
+=============================  ================================================================
 
 3.3 Verilator and random start state
 ------------------------------------
