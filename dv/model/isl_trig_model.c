@@ -181,8 +181,6 @@ static int         fire_room;
 static double      step_at = INFINITY;
 static double      step_offset;
 static double      latcomp_max;
-static int         decide_cycles = DECIDE_CYCLES;
-static int         decide_wait = DECIDE_WAIT;
 static int         frer_used;
 
 /* Frame being described */
@@ -225,8 +223,6 @@ void isl_trig_init(int verbose_level)
     latcomp_max = 0.0;
     step_at = INFINITY;
     step_offset = 0.0;
-    decide_cycles = DECIDE_CYCLES;
-    decide_wait = DECIDE_WAIT;
     frer_used = 0;
 }
 
@@ -240,12 +236,6 @@ void isl_trig_step(double at_ns, double offset_ns)
 {
     step_at = at_ns;
     step_offset = offset_ns;
-}
-
-void isl_trig_decide(int cycles, int wait)
-{
-    decide_cycles = cycles;
-    decide_wait = wait;
 }
 
 void isl_trig_preempt(int port, int on)
@@ -667,7 +657,7 @@ static void judge(int q, const event_t *e)
         fires[fire_count].event = e->time;
         fires[fire_count].fire = e->time + config[q].delay;
         fires[fire_count].decide =
-            e->time + L_EVT_NS + latcomp_max + PERIOD_NS * (decide_cycles + decide_wait);
+            e->time + L_EVT_NS + latcomp_max + PERIOD_NS * (DECIDE_CYCLES + DECIDE_WAIT);
         fires[fire_count].verdict = (int)frer_field(e);
         fire_count++;
         st->armed = 0;

@@ -22,7 +22,6 @@ void   isl_trig_gate_entry(int port, int gates, double interval_ns);
 void   isl_trig_stage(int seq, int stage, int match, int count, int time_ns, int sctrl);
 void   isl_trig_seq_ctrl(int seq, int ctrl, int delay_ns, int width);
 void   isl_trig_latcomp(double largest_ns);
-void   isl_trig_decide(int cycles, int wait);
 void   isl_trig_step(double at_ns, double offset_ns);
 
 /* ----------------------------------------------------------------------------
