@@ -1102,13 +1102,14 @@ Timing of the clock crossings          the one-period bounds of the crossings ar
                                        are, has not been laid out or timed against them
 Gate list stop (ENABLE cleared)        checked at unit level only, ``tb_top`` never clears
                                        ENABLE under traffic
-A port reset alone in mid-frame with   checked for the capture path and the tracker
-gate lists and FRER streams on that    (``test-top-reset-port``, ``test-top-reset-open``),
-port                                   with no gate list or FRER stream on the port
-A backward step with frames in flight  ``test-top-gate-step`` runs gate lists across a
-while gate lists, triggers and FRER    backward step and ``test-anl-step-all`` runs FRER, a
-run                                    trigger, the correlator and a snapshot across one,
-                                       but no test runs them together
+A port reset alone in mid-frame with   ``test-anl-reset-port`` runs FRER replicas and an open
+gate lists on that port                preemptable frame on the reset port, but no gate list
+                                       runs there
+Records' gate bits across a backward   ``test-trig-step-gate`` runs gate lists, a FRER stream
+step with FRER and triggers running    and armed sequencers across a backward step and checks
+                                       the gate events, verdicts and firings against the
+                                       trigger model, but not the records' gate bits, which
+                                       ``test-top-gate-step`` checks without FRER or triggers
 Octets of dropped builder markers      ``test-top-dropmix`` checks the counts and the total
                                        octets, but its builder markers count line events,
                                        whose WIRELEN is 0
