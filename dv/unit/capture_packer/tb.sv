@@ -725,7 +725,7 @@ module tb;
                 step_epoch  = it.epoch;
                 step_offset = it.offset;
             end
-            item_valid = 1'b1;
+            item_valid <= 1'b1;
         end
     end
 
@@ -990,12 +990,12 @@ module tb;
         item_addr = it.addr;
         item_len = it.len;
         item_late = it.late;
-        item_valid = 1'b1;
+        item_valid <= 1'b1;
     endtask
 
     task automatic do_reset(input int cycles, input int first_words = 0);
         rst_n = 1'b0;
-        item_valid = 1'b0;
+        item_valid <= 1'b0;
         lane_q.delete();
         model_reset();
         rb_reset();
