@@ -1092,7 +1092,8 @@ module tb;
     if (cross_on && prs_ph_valid) begin
       if (cross_exp_cmp.size() == 0) fail("parser result with no frame");
       else begin
-        bit want = cross_exp_cmp.pop_front();
+        bit want;
+        want = cross_exp_cmp.pop_front();
         if (prs_ph_data[`ISL_PH_CMP] !== {10'd0, want, 5'd0})
           fail($sformatf("apply round: parser comparators %h, expected bit 5 %0d",
                          prs_ph_data[`ISL_PH_CMP], want));
@@ -1335,8 +1336,9 @@ module tb;
     core_free = 1;
     errors_before_cascade = errors;
     for (int round = 0; round < 6; round++) begin
-      int latcomp_ns = (round % 2 == 0) ? 0 : 130;
+      int latcomp_ns;
       int replaced_before;
+      latcomp_ns  = (round % 2 == 0) ? 0 : 130;
       cfg_latcomp = latcomp_ns << 16;
       idle(4);
       for (int n = 0; n < 10; n++) send_stamped(true_stamp(latcomp_ns));

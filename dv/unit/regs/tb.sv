@@ -268,7 +268,8 @@ module tb;
             unit_wait = -1;
         end else begin
             if ((|unit_rb_valid) && !unit_rb_ack) begin
-                int u = $clog2(unit_rb_valid);
+                int u;
+                u = $clog2(unit_rb_valid);
                 check($onehot(unit_rb_valid), "one unit valid at a time");
                 check(u == unit_of_window(int'(rb_addr[19:12])), $sformatf(
                       "unit valid %b for address %h", unit_rb_valid, rb_addr));
