@@ -146,6 +146,7 @@ module tb;
   int          reopens = 0;
   int          first_words = 0;
   int          first_reads = 0;
+  bit          reopen_wait = 0;
   bit          reopen_count_on = 0;
   int          reopen_edges = 0;
   bit          reopen_closed = 0;
@@ -216,8 +217,16 @@ module tb;
     end
     if (wr_rst_n && !wr_rst_d && s_valid) first_cycle_writes++;
 
-    // Write edges from the end of a read-side reset alone to the first edge
-    // that takes a word
+    // Write edges from the first one that reads the read-side reset released
+    // to the first edge that takes a word. The release is sampled here
+    // rather than timed from the read edge, because a write edge that meets
+    // the read edge still reads the reset asserted.
+    if (reopen_wait && rd_rst_n) begin
+      reopen_wait     = 0;
+      reopen_edges    = 0;
+      reopen_closed   = 0;
+      reopen_count_on = 1;
+    end
     if (reopen_count_on) begin
       reopen_edges++;
       if (!wr_open) reopen_closed = 1;
@@ -255,6 +264,7 @@ module tb;
   // -------------------------------------------------------------------------
   task automatic reset_write_side();
     @(posedge wr_clk);
+    reopen_wait     = 0;
     reopen_count_on = 0;
     generation++;
     wr_rst_n <= 0;
@@ -271,12 +281,7 @@ module tb;
     repeat ($urandom_range(3, 6)) @(posedge rd_clk);
     rd_rst_n <= 1;
     resets_rd++;
-    if (alone) begin
-      #0.01;
-      reopen_edges    = 0;
-      reopen_closed   = 0;
-      reopen_count_on = 1;
-    end
+    if (alone) reopen_wait = 1;
   endtask
 
   initial begin
