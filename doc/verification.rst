@@ -283,6 +283,20 @@ Target                        What it checks                                    
                               builders drop and the packer drops their markers,   exactly once
                               each counted as the records it stands for,
                               PK_DROPS and PK_DROP_OCTETS against the markers
+``test-top-dropwire``         the storm of ``test-top-dropmix`` with a 64-octet   builder markers
+                              frame as every 16th item, so the builder markers    dropped in staging,
+                              dropped in staging count frames' WIRELEN,           drop octets
+                              PK_DROPS and PK_DROP_OCTETS against the records
+                              missing from the ring, split by the builder
+                              counters into packer drops (LEN) and dropped
+                              builder markers (WIRELEN)
+``test-top-dropwire``         the storm of ``test-top-dropmix`` with a 64-octet   builder markers
+                              frame as every 16th item, so the builder markers    dropped in staging,
+                              dropped in staging count frames' WIRELEN,           drop octets
+                              PK_DROPS and PK_DROP_OCTETS against the records
+                              missing from the ring, split by the builder
+                              counters into packer drops (LEN) and dropped
+                              builder markers (WIRELEN)
 ``test-model``                the analysis model against hand-computed cases      environment
                               (CRC-64 check value, hashes, fragment-count wrap,
                               truncated and extended last cycles, changes and
@@ -889,6 +903,10 @@ Target                         Result  Figures
 ``test-top-dropmix``           pass    4,154 records dropped by the builders, all in 4 builder
                                        markers dropped in staging, 9,814 records in the packer
                                        marker, PK_DROPS and PK_DROP_OCTETS equal
+``test-top-dropwire``           pass    1,541 records dropped by the builders, 179 of them frames
+                                       (11,456 octets), all in builder markers dropped in staging,
+                                       348 frames and 6,508 line events dropped by the packer,
+                                       PK_DROP_OCTETS 253,120 as expected
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                        1,307 records, no loss
 ``test-trig-ontime``           fail    every comparator edge on time in its exact cycle; 41 FRER
@@ -1232,9 +1250,11 @@ step with FRER and triggers running    and armed sequencers across a backward st
                                        the gate events, verdicts and firings against the
                                        trigger model, but not the records' gate bits, which
                                        ``test-top-gate-step`` checks without FRER or triggers
-Octets of dropped builder markers      ``test-top-dropmix`` checks the counts and the total
-                                       octets, but its builder markers count line events,
-                                       whose WIRELEN is 0
+Octets of dropped builder markers      ``test-top-dropwire`` checks the total octets with
+                                       frames among the dropped records, but every builder
+                                       marker of the run is dropped in staging, so no builder
+                                       marker that counts frames reaches the ring and is
+                                       checked alone
 The changed FRER plan beyond its       not built. The verdict stages are tested alone by
 verdict stages (row table, stage G,    ``test-unit-frer_verdict`` and are not part of the design
 lane hold, verdict join, counters)

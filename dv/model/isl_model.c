@@ -241,6 +241,7 @@ static int       marker_size;
 static int       strict_markers;
 static long      packer_dropped;
 static long      builder_dropped;
+static long      builder_octets;
 static long      steps_seen;
 static long      late_records;
 static long      unlocked_records;
@@ -382,6 +383,7 @@ void isl_model_init(int verbosity)
     marker_count = 0;
     strict_markers = 0;
     packer_dropped = builder_dropped = steps_seen = 0;
+    builder_octets = 0;
     late_records = unlocked_records = ties_seen = truncated_seen = lines_before_adoption = 0;
     memset(filtered_count, 0, sizeof filtered_count);
     memset(tracker_count, 0, sizeof tracker_count);
@@ -1502,6 +1504,7 @@ static void take_builder_marker(const rec_head_t *h)
         last = rec->linear_ns;
     }
     builder_dropped += count;
+    builder_octets += wirelen;
     if (verbose)
         printf("MODEL builder marker port %d: %ld records, last at %.3f ns\n", h->port, count,
                head_time(h));
@@ -1931,6 +1934,24 @@ long long isl_model_tracker_count(int port, int index)
 {
     if (port < 0 || port >= PORTS || index < 0 || index >= ANL_PT_COUNTERS) return -1;
     return tracker_count[port][index];
+}
+
+/* WIRELEN of the records that builder markers in the ring account for */
+double isl_model_builder_octets(void) { return (double)builder_octets; }
+
+/* Records of one type sent up to now that neither reached the ring nor were
+   counted by a builder marker in it */
+double isl_model_unseen(int type)
+{
+    long count = 0;
+    int p;
+    int i;
+    for (p = 0; p < PORTS; p++)
+        for (i = 0; i < queue[p].count; i++)
+            if (queue[p].rec[i].type == type && (queue[p].rec[i].state == ST_PENDING ||
+                                                 queue[p].rec[i].state == ST_MISSING))
+                count++;
+    return (double)count;
 }
 
 /* Octets counted by the packer's drop markers */

@@ -72,6 +72,8 @@ void     isl_model_host_time(double t_fs);
 void     isl_model_marker_bound(double bound_ns);
 void     isl_model_builder_markers_dropped(int possible);
 double   isl_model_marker_octets(void);
+double   isl_model_builder_octets(void);
+double   isl_model_unseen(int type);
 
 /* ----------------------------------------------------------------------------
  * Helpers for the stimulus

@@ -2009,6 +2009,7 @@ module tb_top;
       "modes":        test_modes();
       "dropend":      test_dropend();
       "dropmix":      test_dropmix();
+      "dropwire":     test_dropwire();
       "reset_open":   test_reset_open();
       "preempt_errors": test_preempt_errors();
       default:      $fatal(1, "unknown test %s", test_name);

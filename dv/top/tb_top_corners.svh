@@ -136,16 +136,23 @@
   // ---------------------------------------------------------------------------
   import "DPI-C" function void isl_model_builder_markers_dropped(int possible);
   import "DPI-C" function real isl_model_marker_octets();
+  import "DPI-C" function real isl_model_builder_octets();
+  import "DPI-C" function real isl_model_unseen(int record_type);
 
   // Line events every third word on every port, faster than the record lane
-  // takes them, so the builders drop records and write their own markers
-  task automatic line_storm(int port, real until_fs);
+  // takes them, so the builders drop records and write their own markers.
+  // With frame_every set, every such item is a 64-octet frame instead.
+  task automatic line_storm(int port, real until_fs, int frame_every = 0);
     int n = 0;
     while ($realtime < until_fs) begin
       while (pcs_backlog(port) > 6) @(posedge core_clk);
-      if (n % 2 == 0) compose_error_run(8);
-      else compose_ordered_set(n % 4 == 1 ? 24'h010000 : 24'h020000, 2);
-      send_line(port);
+      if (frame_every != 0 && n % frame_every == frame_every - 1) begin
+        void'(send_express(port, 64));
+      end else begin
+        if (n % 2 == 0) compose_error_run(8);
+        else compose_ordered_set(n % 4 == 1 ? 24'h010000 : 24'h020000, 2);
+        send_line(port);
+      end
       n++;
     end
   endtask
@@ -211,6 +218,80 @@
           $sformatf("PK_DROP_OCTETS %0d, packer markers hold %0.0f octets, expected %0.0f", value,
                     isl_model_marker_octets(),
                     32.0 * (isl_model_stat(2) - isl_model_stat(12) - builder_drops)));
+    finish_test(1000);
+  endtask
+
+  // The same storm with 64-octet frames among the line events, so that the
+  // builder markers dropped in staging count non-zero WIRELEN. Every frame has
+  // WIRELEN 64 and LEN 96 at the snap length of 128, and every line event
+  // WIRELEN 0 and LEN 32. The frames and line events that never reached the
+  // ring were dropped either by the packer, counting their LEN, or by a
+  // builder whose marker was then dropped, counting their WIRELEN. The
+  // builder counters give how many frames the second group holds.
+  task automatic test_dropwire();
+    int unsigned value;
+    int unsigned builder_drops = 0;
+    int unsigned builder_octets = 0;
+    real until_fs;
+    real hidden_records;
+    real hidden_octets;
+    real hidden_frames;
+    real own_frames;
+    real own_lines;
+    real expected;
+    default_clocks();
+    bring_up();
+    isl_model_builder_markers_dropped(1);
+    wait_locked(60000.0);
+
+    for (int p = 0; p < PORTS; p++) void'(send_express(p, 64));
+    repeat (400) @(posedge core_clk);
+
+    u_mem.accept_percent = 0;
+    u_mem.aw_accept_percent = 0;
+    until_fs = $realtime + 20000.0e6;
+    fork
+      line_storm(0, until_fs, 16);
+      line_storm(1, until_fs, 16);
+      line_storm(2, until_fs, 16);
+      line_storm(3, until_fs, 16);
+    join
+    repeat (12000) @(posedge core_clk);
+    u_mem.accept_percent = 80;
+    u_mem.aw_accept_percent = 80;
+    drain();
+
+    // Builder drops not shown by a builder marker in the ring
+    for (int p = 0; p < PORTS; p++) begin
+      reg_read(`SW_ISL_BLD_CNT(p, `SW_ISL_BLD_CNT_DROPS), value);
+      builder_drops += value;
+      reg_read(`SW_ISL_BLD_CNT(p, `SW_ISL_BLD_CNT_DROP_OCTETS), value);
+      builder_octets += value;
+    end
+    hidden_records = real'(builder_drops) - isl_model_stat(12);
+    hidden_octets = real'(builder_octets) - isl_model_builder_octets();
+    hidden_frames = hidden_octets / 64.0;
+    own_frames = isl_model_unseen(0) - hidden_frames;
+    own_lines = isl_model_unseen(1) - (hidden_records - hidden_frames);
+    $display("MEASURE dropwire: %0d records and %0d octets dropped by the builders, %0.0f records and %0.0f octets of them in builder markers dropped in staging, %0.0f frames and %0.0f line events dropped by the packer",
+             builder_drops, builder_octets, hidden_records, hidden_octets, own_frames, own_lines);
+    check(hidden_frames > 0.0 && hidden_frames == real'(longint'(hidden_frames)),
+          $sformatf("octets of the dropped builder markers %0.0f, not a positive multiple of 64",
+                    hidden_octets));
+    check(hidden_records >= hidden_frames && own_frames >= 0.0 && own_lines >= 0.0,
+          $sformatf("records unseen in the ring (%0.0f frames, %0.0f line events) do not cover the dropped builder markers",
+                    isl_model_unseen(0), isl_model_unseen(1)));
+
+    reg_read(`SW_ISL_PK_DROPS, value);
+    expected = own_frames + own_lines + hidden_records;
+    check(value == expected && value == isl_model_stat(2) - isl_model_stat(12),
+          $sformatf("PK_DROPS %0d, expected %0.0f, packer markers count %0.0f", value, expected,
+                    isl_model_stat(2) - isl_model_stat(12)));
+    reg_read(`SW_ISL_PK_DROP_OCTETS, value);
+    expected = 96.0 * own_frames + 32.0 * own_lines + hidden_octets;
+    check(value == expected && value == isl_model_marker_octets(),
+          $sformatf("PK_DROP_OCTETS %0d, expected %0.0f, packer markers hold %0.0f", value,
+                    expected, isl_model_marker_octets()));
     finish_test(1000);
   endtask
 

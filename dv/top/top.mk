@@ -24,7 +24,7 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-stall test-top-clockloss test-top-config test-top-random \
              test-top-pcapng test-top-closetable test-top-gate test-top-gate-change \
              test-top-gate-step test-top-verilator test-model \
-             test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix \
+             test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix test-top-dropwire \
              test-top-reset-open \
              test-top-preempt-errors
 
@@ -114,6 +114,9 @@ test-top-dropend:
 
 test-top-dropmix:
 	$(call top_run,dropmix,28,)
+
+test-top-dropwire:
+	$(call top_run,dropwire,30,)
 
 test-top-reset-open:
 	$(call top_run,reset_open,29,)
