@@ -13,6 +13,14 @@ COV_VL_FLAGS  := --binary --timing --assert --coverage-line --coverage-user +136
                  -fno-inline-funcs -Wno-IMPURE --output-split-cfuncs 1000 -Wno-fatal -Wno-lint \
                  -Wno-style --timescale 1ns/1ps -Irtl/include -j $(COV_VL_JOBS)
 
+# Verilator 5.052 miscompiles two units at its default optimization, and both
+# pass at -O0 and in the simulator. The event lane then releases trigger-input
+# events with their TIN field cleared, which its expand pass causes, and the
+# event merger releases descriptors of time, address and length 0, which
+# module inlining causes. Those two passes are turned off for those builds.
+COV_VL_UNIT_FLAGS_event_lane   := -fno-expand
+COV_VL_UNIT_FLAGS_event_merger := -fno-inline
+
 # Cover points and exclusions, read after the testbench's own files
 COV_VL_FILES  := -f dv/cover/cover.f dv/cover/exclusions.vlt
 
@@ -47,13 +55,18 @@ COV_UNITS ?= async_fifo bus_sync ram time_base regs dma stream_id gate_mirror pr
 # self-tests without the design, the timing tests (100 us of settling each),
 # test-trig-latency and test-anl-frer-trig, which failed in both simulators,
 # the LATCOMP limit tests and test-anl-sid (4 M cycles).
-COV_RUNS_top  := smoke:1 throughput:2 silent:5 tie:6 step:7 bufends:8 timer:9 axierr:10 \
-                 reset_port:11 reset_core:12 abstime:13 pcap:14 bigrec:15 lines:16 stall:17 \
-                 clockloss:18 config:19 closetable:24 preempt_errors:25 random:21
-COV_RUNS_trig := ontime:31 midframe:33 window:34 tin:35 late:36 step:37 stop:38 stop_axierr:39
-COV_RUNS_anl  := frer:51 stats:53 corr:54 sid_full:56
+# The longest runs are listed first, so that they start first.
+COV_RUNS_top  := modes:26 dropend:27 smoke:1 throughput:2 silent:5 tie:6 step:7 bufends:8 timer:9 \
+                 axierr:10 reset_port:11 reset_core:12 abstime:13 pcap:14 bigrec:15 lines:16 \
+                 stall:17 clockloss:18 config:19 closetable:24 preempt_errors:25 random:21 \
+                 fragwrap:25 dropmix:28 dropwire:30 reset_open:29 gate:25 gate_change:26 gate_step:27
+COV_RUNS_trig := ontime:31 midframe:33 window:34 tin:35 late:36 step:37 stop:38 stop_axierr:39 \
+                 reset_core:42
+COV_RUNS_anl  := frer:51 stats:53 corr:54 sid_full:56 reset_core:57 step_all:58
 
 COV_ARGS_top_throughput := +traffic_ns=60000 +mixed_ns=20000
+COV_ARGS_top_modes      := +max_cycles=1500000
+COV_ARGS_top_dropend    := +max_cycles=1000000
 
 COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),cov-run-$(b)-$(subst :,-,$(r)))) \
                    $(foreach u,$(COV_UNITS),$(foreach s,$(shell cat dv/unit/$(u)/seeds 2>/dev/null || echo 1), \
@@ -104,7 +117,7 @@ $(foreach u,$(COV_UNITS),$(eval $(COV_DIR)/unit/$(u)/Vtb: $(wildcard dv/unit/$(u
 $(COV_DIR)/unit/%/Vtb: $(COV_SOURCES)
 	@mkdir -p $(@D)
 	@$(call cov_models,$(wildcard dv/unit/$*/*.c),$(@D)/models)
-	verilator $(COV_VL_FLAGS) -Idv/unit/$* -f dv/unit/$*/files.f $(COV_VL_FILES) \
+	verilator $(COV_VL_FLAGS) $(COV_VL_UNIT_FLAGS_$*) -Idv/unit/$* -f dv/unit/$*/files.f $(COV_VL_FILES) \
 	    $(call cov_objects,$(wildcard dv/unit/$*/*.c),$(@D)/models) --top-module tb -o Vtb -Mdir $(@D) \
 	    > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build of unit $*"; exit 1; }
 
