@@ -1091,11 +1091,28 @@ small module with the same loop shows as well. The two lag properties now
 compare against last cycle's lag held in flops of the loop, and both
 simulators agree.
 
-The unit testbench of the registers stops under Verilator on its own check
-of the unit valid signals, and the unit testbenches of the record builder,
-the event lane and the event merger report errors on each of their seeds, and
-the receive FIFO's on seed 3. Each of these runs passes in the simulator. They
-are in ``make coverage``, which fails for them, and none is yet explained.
+Six unit testbenches had failed under Verilator alone. Their causes are as
+follows.
+
+* The record builder's and the registers' testbenches declared a variable
+  with an initializer inside an ``always`` or ``initial`` block. Such a
+  variable is static, so Verilator sets it once at time zero, while the
+  simulator set it on every pass. The declaration and the assignment are now
+  separate statements.
+* The capture packer's testbench assigned ``item_valid`` both blocking and
+  non-blocking, which Verilator refuses. It now drives it non-blocking only.
+* The receive FIFO's testbench started counting write edges 0.01 ns after the
+  read edge that released the read-side reset. Where a write edge fell in that
+  gap, the count came out one short. The count now starts at the first write
+  edge that reads the reset released.
+* The event lane's and the event merger's testbenches pass in the coverage
+  build at ``-O0`` on every seed and fail at Verilator's default
+  optimization. With only the expand pass turned off (``-fno-expand``) the
+  lane passes, and with only module inlining turned off (``-fno-inline``) the
+  merger passes, so ``dv/cover/cover.mk`` builds these two units that way.
+  At the default, the lane released trigger-input events with their TIN
+  field read as 0, and the merger released descriptors of time, address and
+  length 0. Each run that failed passes in the simulator.
 
 The coverage builds also showed three testbench constructs that Verilator
 handles differently. A comparison with ``1'bx`` is true for a 0 in its
