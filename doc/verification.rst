@@ -969,25 +969,24 @@ Port clocks     Worst pair      Raw worst       Ports unlocked
 3.1 Coverage
 ------------
 
-The figures below are from ``make coverage`` in a full ``.ci/run`` from a
-fresh clone, on the design as it now stands, except that ``test-top-step``
-failed there on a model check of the time left that has since been corrected
-in the testbench. They count the line and branch points of ``rtl/`` over
-every run that passed.
+The figures below are from one ``make coverage`` run on the design as it now
+stands, on a machine shared with other jobs. They count the line and branch
+points of ``rtl/`` over every run that passed.
 
 The following table gives the coverage figures.
 
 =====================  =========================  ===========
 Figure                 Result                     Target
 =====================  =========================  ===========
-line points            96.6 % (1,601 of 1,658)    90 %
-branch points          95.7 % (2,759 of 2,884)    90 %
-cover points hit       83 of 89                   every one
+line points            97.7 % (1,620 of 1,658)    90 %
+branch points          97.2 % (2,802 of 2,884)    90 %
+cover points hit       89 of 89                   every one
 =====================  =========================  ===========
 
-The run holds 20 tests of ``tb_top``, 8 of ``tb_trig`` and 4 of ``tb_anl`` on
+The run holds 29 tests of ``tb_top``, 9 of ``tb_trig`` and 6 of ``tb_anl`` on
 the seeds of their targets, and 19 unit testbenches on each of their seeds.
 Left out are the self-tests, which run without the design, the timing tests,
+<<<<<<< HEAD
 the LATCOMP limit tests and ``test-anl-sid`` for their length,
 ``test-trig-latency`` and ``test-anl-frer-trig``, and the gate, drop, mode,
 fragment-wrap and reset tests added with the gate and exactly-once work, which
@@ -1005,50 +1004,42 @@ cover points not hit are the builder drop record and its RECBUF source,
 PT_GATE in a frame record, the two gate states with a change inside an
 mPacket whose gate is closed or open at both octets, and filtered capture,
 each of which the tests not yet in the runs are expected to reach.
+=======
+the LATCOMP limit tests and ``test-anl-sid`` for their length, and
+``test-trig-latency`` and ``test-anl-frer-trig``. The longest runs start
+first. ``test-top-gate`` fails under Verilator alone with 444 model errors on
+port 3 from 178 us on, where the same seed passes in the simulator, whose
+random gate lists differ. Its data is not counted, so the target fails. The
+cause is not found, and a build without Verilator's expand pass fails in the
+same way. No point is excluded. The target took 57 minutes,
+102 runs passing, with ``COV_JOBS`` at 4 on a machine loaded by other
+jobs.
+>>>>>>> 675f4df (Give the figures of the latest full coverage run, all 89 cover points hit, and list the gate test that fails under Verilator alone as the one coverage issue)
 
-The following table lists the files with the most points not reached and the
-tests that would reach them.
+The following table lists the files with the most points not reached and,
+where the points were examined in an earlier run, the tests that would reach
+them. The points of the RAM wrappers were not examined.
 
 =============================  ======  ========  ======================================================
 File                           Lines   Branches  Test that would reach the points left
 =============================  ======  ========  ======================================================
-``isl_gate_step.v``            22/28   24/38     a step into the last cycle before a change, and one to
+``isl_gate_step.v``            27/28   27/38     a step into the last cycle before a change, and one to
                                                  or past the change time, with a list running
-``isl_capture_packer.v``       40/42   84/96     the capture packer's unit testbench, which does not
-                                                 build under Verilator
-``isl_gate_mirror.v``          43/49   33/40     a row access held while the list bank is busy, an
+``isl_capture_packer.v``       40/42   89/96     not examined since its unit testbench joined the runs
+``isl_gate_mirror.v``          45/49   37/40     a row access held while the list bank is busy, an
                                                  INTERVAL write refused during a commit
-``isl_shadow_regs.v``          38/44   24/30     the registers' unit testbench (byte strobes, timed
-                                                 apply, refused GO), which fails under Verilator
-``isl_rx_delineate.v``         16/22   25/30     the receiver's unit testbench, not yet in the
+``isl_ram_1r1w.v``             19/21   54/60     not examined
+``isl_ram_sp.v``               29/31   40/44     not examined
+``isl_rx_delineate.v``         18/22   28/30     the receiver's unit testbench, not yet in the
                                                  coverage runs
-``isl_record_builder.v``       3/5     31/38     builder drops and a full descriptor queue, in the
-                                                 record builder's unit testbench
 =============================  ======  ========  ======================================================
-
-The following table lists the cover points that no run hit and the test that
-must reach each.
-
-================================================  ================================================
-Cover point                                       Test that must reach it
-================================================  ================================================
-``cg_builder_record.cp_type.drop``,               a record buffer overrun at the top level, or the
-``cg_builder_record.cp_drop_source.recbuf``       record builder's unit testbench under Verilator
-``cg_builder_flags.cp_giant.set``,                ``test-top-config``, which stops under Verilator
-``cg_capture_mode.cp_mode.filtered``,
-``c_rec_filtered``
-``cg_builder_flags.cp_gate_closed.set``,          a ``tb_top`` test that programs gate lists
-``cg_builder_flags.cp_guard.set``,
-``cg_builder_flags.cp_pt_gate.set``
-``cg_gate_state.cp_state.change_closed_closed``   a list change inside an mPacket whose gate is
-``cg_gate_state.cp_state.change_open_open``       closed, or open, at both octets
-================================================  ================================================
 
 3.2 Known issues
 ----------------
 
 The following table lists the failing tests and the open findings.
 
+<<<<<<< HEAD
 =============================  ================================================================
 Test                           Issue
 =============================  ================================================================
@@ -1070,6 +1061,19 @@ Test                           Issue
 ``coverage``                   10 of 89 cover points are not hit, and 15 runs fail under
                                Verilator alone (3.1, 3.3)
 =============================  ================================================================
+=======
+=========================  ================================================================
+Test                       Issue
+=========================  ================================================================
+``test-top-timing-sweep``  below about 25 ppm the servo has no beat flip within 100 us, so
+                           ports keep their acquisition error of up to 0.64 ns
+``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
+                           takes up to 8 cycles there, so the decision comes up to
+                           106 ns after the deciding octet
+``coverage``               ``test-top-gate`` fails under Verilator alone with 444 model
+                           errors on port 3 (3.1), so its run adds no data
+=========================  ================================================================
+>>>>>>> 675f4df (Give the figures of the latest full coverage run, all 89 cover points hit, and list the gate test that fails under Verilator alone as the one coverage issue)
 
 3.3 Verilator and random start state
 ------------------------------------

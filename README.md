@@ -199,8 +199,8 @@ measured each.
 | Capture packer, whole unit with staging rows free: lane records taken in order, each placed or dropped once, every drop marker counting exactly the drops since the previous one | no counterexample in 12 cycles, bounded, DMA error held low | `make formal-capture_packer-packer_count` |
 | Event lane, port 0 and the trigger inputs delivering, LATCOMP free: keys never decrease, tokens never pass an event, every event once in its source's order | no counterexample in 8 cycles (one output cycle), bounded | `make formal-event_lane-lane_order` |
 | Event lane, LATCOMP at 0, events on time: from cycle c + 3 on, a due event leaves or an event ahead of it leaves | no counterexample in 9 cycles (two output cycles), bounded | `make formal-event_lane-lane_due` |
-| Line and branch points of the RTL, 73 passing runs of the three top-level and 14 unit testbenches under Verilator | lines 96.6 %, branches 95.7 % (target 90 %) | `make coverage` |
-| Cover points of the test plan (`dv/cover/points.txt`) | 83 of 89 hit (target every one) | `make coverage` |
+| Line and branch points of the RTL, 102 passing runs of the three top-level and 19 unit testbenches under Verilator | lines 97.7 %, branches 97.2 % (target 90 %) | `make coverage` |
+| Cover points of the test plan (`dv/cover/points.txt`) | 89 of 89 hit (target every one) | `make coverage` |
 
 The following table lists the cells, flops and macros of each unit in the
 same synthesis run (`make synth`). Per-port units are summed over the four
@@ -300,15 +300,10 @@ which gives each side of its ports half of the period.
   port pipes. That run's figures are not in the table above. Synthesis now
   keeps the borders of the port pipes, so that no register is shared by two
   of them, but `make synth` has not been run since.
-- `make coverage` fails. 6 of the test plan's 89 cover points are not hit
-  (builder drop markers and their source, PT_GATE in frame records, two list
-  changes inside an mPacket and filtered capture), because the gate, drop and
-  mode tests that reach them are not yet in the coverage runs. `test-top-gate`
-  fails under Verilator with model errors on one port, and the unit
-  testbenches of the record builder, the event lane, the event merger and one
-  seed of the receive FIFO pass in the simulator but fail under Verilator. The
-  capture packer's unit testbench does not build there (Islander-TSN
-  Verification, sections 3.1 and 3.3).
+- `make coverage` fails, because `test-top-gate` fails under Verilator
+  alone with model errors on one port and so adds no data. The
+  unit testbenches that failed under Verilator alone now pass there
+  (Islander-TSN Verification, sections 3.1 and 3.3).
 - `make ci` took about 40 minutes on eight cores, over the half hour that CI
   aims at. Coverage (25 minutes), the mutants and their equivalence runs (19
   minutes each) and the formal proofs (18 minutes) run side by side at the end.
