@@ -969,9 +969,10 @@ Port clocks     Worst pair      Raw worst       Ports unlocked
 3.1 Coverage
 ------------
 
-The figures below are from one ``make coverage`` run on the design as it now
-stands, on a machine shared with other jobs. They count the line and branch
-points of ``rtl/`` over every run that passed.
+The figures below are from one ``make coverage`` run on the RTL as it now
+stands, on a machine shared with other jobs, before the newer properties of
+the capture packer's and event lane's bound checkers were added. They count
+the line and branch points of ``rtl/`` over every run that passed.
 
 The following table gives the coverage figures.
 
