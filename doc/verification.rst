@@ -1008,7 +1008,9 @@ each of which the tests not yet in the runs are expected to reach.
 =======
 the LATCOMP limit tests and ``test-anl-sid`` for their length, and
 ``test-trig-latency`` and ``test-anl-frer-trig``. The longest runs start
-first. ``test-top-gate`` fails under Verilator alone with 444 model errors on
+first. In this run the builds of ``tb_trig`` and ``tb_anl`` started only after
+every unit build, and the target now starts the three top-level builds ahead
+of them. ``test-top-gate`` fails under Verilator alone with 444 model errors on
 port 3 from 178 us on, where the same seed passes in the simulator, whose
 random gate lists differ. Its data is not counted, so the target fails. The
 cause is not found, and a build without Verilator's expand pass fails in the

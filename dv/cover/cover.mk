@@ -85,7 +85,9 @@ coverage:
 	[ $$runs -eq 0 ] || echo "coverage: a build or run failed"; \
 	[ $$runs -eq 0 ] && [ $$report -eq 0 ]
 
-cov-runs: $(COV_RUN_TARGETS)
+# The three top-level builds are the longest, so they are started ahead of
+# the unit builds.
+cov-runs: $(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_TOP_BENCHES))) $(COV_RUN_TARGETS)
 
 # -----------------------------------------------------------------------------
 # Builds
