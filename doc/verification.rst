@@ -290,13 +290,6 @@ Target                        What it checks                                    
                               missing from the ring, split by the builder
                               counters into packer drops (LEN) and dropped
                               builder markers (WIRELEN)
-``test-top-dropwire``         the storm of ``test-top-dropmix`` with a 64-octet   builder markers
-                              frame as every 16th item, so the builder markers    dropped in staging,
-                              dropped in staging count frames' WIRELEN,           drop octets
-                              PK_DROPS and PK_DROP_OCTETS against the records
-                              missing from the ring, split by the builder
-                              counters into packer drops (LEN) and dropped
-                              builder markers (WIRELEN)
 ``test-model``                the analysis model against hand-computed cases      environment
                               (CRC-64 check value, hashes, fragment-count wrap,
                               truncated and extended last cycles, changes and
@@ -903,7 +896,7 @@ Target                         Result  Figures
 ``test-top-dropmix``           pass    4,154 records dropped by the builders, all in 4 builder
                                        markers dropped in staging, 9,814 records in the packer
                                        marker, PK_DROPS and PK_DROP_OCTETS equal
-``test-top-dropwire``           pass    1,541 records dropped by the builders, 179 of them frames
+``test-top-dropwire``          pass    1,541 records dropped by the builders, 179 of them frames
                                        (11,456 octets), all in builder markers dropped in staging,
                                        348 frames and 6,508 line events dropped by the packer,
                                        PK_DROP_OCTETS 253,120 as expected
@@ -987,28 +980,11 @@ cover points hit       89 of 89                   every one
 The run holds 29 tests of ``tb_top``, 9 of ``tb_trig`` and 6 of ``tb_anl`` on
 the seeds of their targets, and 19 unit testbenches on each of their seeds.
 Left out are the self-tests, which run without the design, the timing tests,
-<<<<<<< HEAD
-the LATCOMP limit tests and ``test-anl-sid`` for their length,
-``test-trig-latency`` and ``test-anl-frer-trig``, and the gate, drop, mode,
-fragment-wrap and reset tests added with the gate and exactly-once work, which
-are not yet in the runs, nor are ``test-trig-step-gate`` and
-``test-anl-reset-port``. ``test-top-gate``, run once by hand in the coverage
-build, fails under Verilator with 444 model errors on port 3 from 178 us on,
-where it passes in the simulator. The following runs also fail under Verilator
-alone (section 3.3), so their data is not counted and the target fails: the
-unit testbenches of the record builder, the event lane and the event merger on
-each of their seeds, and seed 3 of the receive FIFO's. The capture packer's
-unit testbench does not build, because Verilator refuses its blocking and
-non-blocking assignments to ``item_valid``. No point is excluded. The target
-took 25 minutes inside ``make ci`` on eight cores, 73 runs passing. The six
-cover points not hit are the builder drop record and its RECBUF source,
-PT_GATE in a frame record, the two gate states with a change inside an
-mPacket whose gate is closed or open at both octets, and filtered capture,
-each of which the tests not yet in the runs are expected to reach.
-=======
 the LATCOMP limit tests and ``test-anl-sid`` for their length, and
-``test-trig-latency`` and ``test-anl-frer-trig``. The longest runs start
-first. In this run the builds of ``tb_trig`` and ``tb_anl`` started only after
+``test-trig-latency`` and ``test-anl-frer-trig``, and ``test-trig-step-gate``
+and ``test-anl-reset-port``, which came later. ``test-trig-ontime`` has
+changed since this run and now fails in the simulator (3.2). The longest runs
+start first. In this run the builds of ``tb_trig`` and ``tb_anl`` started only after
 every unit build, and the target now starts the three top-level builds ahead
 of them. ``test-top-gate`` fails under Verilator alone with 444 model errors on
 port 3 from 178 us on, where the same seed passes in the simulator, whose
@@ -1017,7 +993,6 @@ cause is not found, and a build without Verilator's expand pass fails in the
 same way. No point is excluded. The target took 57 minutes,
 102 runs passing, with ``COV_JOBS`` at 4 on a machine loaded by other
 jobs.
->>>>>>> 675f4df (Give the figures of the latest full coverage run, all 89 cover points hit, and list the gate test that fails under Verilator alone as the one coverage issue)
 
 The following table lists the files with the most points not reached and,
 where the points were examined in an earlier run, the tests that would reach
@@ -1042,7 +1017,6 @@ File                           Lines   Branches  Test that would reach the point
 
 The following table lists the failing tests and the open findings.
 
-<<<<<<< HEAD
 =============================  ================================================================
 Test                           Issue
 =============================  ================================================================
@@ -1061,22 +1035,11 @@ Test                           Issue
                                the port reset is neither recorded nor counted, while the
                                same mPacket in the first word and in about the twelfth is
                                received
-``coverage``                   10 of 89 cover points are not hit, and 15 runs fail under
-                               Verilator alone (3.1, 3.3)
+``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
+                               errors on port 3 (3.1), so its run adds no data, and
+                               ``test-trig-ontime`` is expected to fail there as it does in
+                               the simulator
 =============================  ================================================================
-=======
-=========================  ================================================================
-Test                       Issue
-=========================  ================================================================
-``test-top-timing-sweep``  below about 25 ppm the servo has no beat flip within 100 us, so
-                           ports keep their acquisition error of up to 0.64 ns
-``test-anl-frer-trig``     an event held in FRER behind four bunched analyzed frame ends
-                           takes up to 8 cycles there, so the decision comes up to
-                           106 ns after the deciding octet
-``coverage``               ``test-top-gate`` fails under Verilator alone with 444 model
-                           errors on port 3 (3.1), so its run adds no data
-=========================  ================================================================
->>>>>>> 675f4df (Give the figures of the latest full coverage run, all 89 cover points hit, and list the gate test that fails under Verilator alone as the one coverage issue)
 
 3.3 Verilator and random start state
 ------------------------------------
