@@ -283,6 +283,13 @@ Target                        What it checks                                    
                               builders drop and the packer drops their markers,   exactly once
                               each counted as the records it stands for,
                               PK_DROPS and PK_DROP_OCTETS against the markers
+``test-top-dropwire``         the storm of ``test-top-dropmix`` with a 64-octet   builder markers
+                              frame as every 16th item, so the builder markers    dropped in staging,
+                              dropped in staging count frames' WIRELEN,           drop octets
+                              PK_DROPS and PK_DROP_OCTETS against the records
+                              missing from the ring, split by the builder
+                              counters into packer drops (LEN) and dropped
+                              builder markers (WIRELEN)
 ``test-model``                the analysis model against hand-computed cases      environment
                               (CRC-64 check value, hashes, fragment-count wrap,
                               truncated and extended last cycles, changes and
@@ -889,6 +896,10 @@ Target                         Result  Figures
 ``test-top-dropmix``           pass    4,154 records dropped by the builders, all in 4 builder
                                        markers dropped in staging, 9,814 records in the packer
                                        marker, PK_DROPS and PK_DROP_OCTETS equal
+``test-top-dropwire``          pass    1,541 records dropped by the builders, 179 of them frames
+                                       (11,456 octets), all in builder markers dropped in staging,
+                                       348 frames and 6,508 line events dropped by the packer,
+                                       PK_DROP_OCTETS 253,120 as expected
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                        1,307 records, no loss
 ``test-trig-ontime``           fail    every comparator edge on time in its exact cycle; 41 FRER
@@ -951,80 +962,55 @@ Port clocks     Worst pair      Raw worst       Ports unlocked
 3.1 Coverage
 ------------
 
-The figures below are from ``make coverage`` in a full ``.ci/run`` from a
-fresh clone, on the design as it now stands, except that ``test-top-step``
-failed there on a model check of the time left that has since been corrected
-in the testbench. They count the line and branch points of ``rtl/`` over
-every run that passed.
+The figures below are from one ``make coverage`` run on the RTL as it now
+stands, on a machine shared with other jobs, before the newer properties of
+the capture packer's and event lane's bound checkers were added. They count
+the line and branch points of ``rtl/`` over every run that passed.
 
 The following table gives the coverage figures.
 
 =====================  =========================  ===========
 Figure                 Result                     Target
 =====================  =========================  ===========
-line points            96.6 % (1,601 of 1,658)    90 %
-branch points          95.7 % (2,759 of 2,884)    90 %
-cover points hit       83 of 89                   every one
+line points            97.7 % (1,620 of 1,658)    90 %
+branch points          97.2 % (2,802 of 2,884)    90 %
+cover points hit       89 of 89                   every one
 =====================  =========================  ===========
 
-The run holds 20 tests of ``tb_top``, 8 of ``tb_trig`` and 4 of ``tb_anl`` on
+The run holds 29 tests of ``tb_top``, 9 of ``tb_trig`` and 6 of ``tb_anl`` on
 the seeds of their targets, and 19 unit testbenches on each of their seeds.
 Left out are the self-tests, which run without the design, the timing tests,
-the LATCOMP limit tests and ``test-anl-sid`` for their length,
-``test-trig-latency`` and ``test-anl-frer-trig``, and the gate, drop, mode,
-fragment-wrap and reset tests added with the gate and exactly-once work, which
-are not yet in the runs, nor are ``test-trig-step-gate`` and
-``test-anl-reset-port``. ``test-top-gate``, run once by hand in the coverage
-build, fails under Verilator with 444 model errors on port 3 from 178 us on,
-where it passes in the simulator. The following runs also fail under Verilator
-alone (section 3.3), so their data is not counted and the target fails: the
-unit testbenches of the record builder, the event lane and the event merger on
-each of their seeds, and seed 3 of the receive FIFO's. The capture packer's
-unit testbench does not build, because Verilator refuses its blocking and
-non-blocking assignments to ``item_valid``. No point is excluded. The target
-took 25 minutes inside ``make ci`` on eight cores, 73 runs passing. The six
-cover points not hit are the builder drop record and its RECBUF source,
-PT_GATE in a frame record, the two gate states with a change inside an
-mPacket whose gate is closed or open at both octets, and filtered capture,
-each of which the tests not yet in the runs are expected to reach.
+the LATCOMP limit tests and ``test-anl-sid`` for their length, and
+``test-trig-latency`` and ``test-anl-frer-trig``, and ``test-trig-step-gate``
+and ``test-anl-reset-port``, which came later. ``test-trig-ontime`` has
+changed since this run and now fails in the simulator (3.2). The longest runs
+start first. In this run the builds of ``tb_trig`` and ``tb_anl`` started only after
+every unit build, and the target now starts the three top-level builds ahead
+of them. ``test-top-gate`` fails under Verilator alone with 444 model errors on
+port 3 from 178 us on, where the same seed passes in the simulator, whose
+random gate lists differ. Its data is not counted, so the target fails. The
+cause is not found, and a build without Verilator's expand pass fails in the
+same way. No point is excluded. The target took 57 minutes,
+102 runs passing, with ``COV_JOBS`` at 4 on a machine loaded by other
+jobs.
 
-The following table lists the files with the most points not reached and the
-tests that would reach them.
+The following table lists the files with the most points not reached and,
+where the points were examined in an earlier run, the tests that would reach
+them. The points of the RAM wrappers were not examined.
 
 =============================  ======  ========  ======================================================
 File                           Lines   Branches  Test that would reach the points left
 =============================  ======  ========  ======================================================
-``isl_gate_step.v``            22/28   24/38     a step into the last cycle before a change, and one to
+``isl_gate_step.v``            27/28   27/38     a step into the last cycle before a change, and one to
                                                  or past the change time, with a list running
-``isl_capture_packer.v``       40/42   84/96     the capture packer's unit testbench, which does not
-                                                 build under Verilator
-``isl_gate_mirror.v``          43/49   33/40     a row access held while the list bank is busy, an
+``isl_capture_packer.v``       40/42   89/96     not examined since its unit testbench joined the runs
+``isl_gate_mirror.v``          45/49   37/40     a row access held while the list bank is busy, an
                                                  INTERVAL write refused during a commit
-``isl_shadow_regs.v``          38/44   24/30     the registers' unit testbench (byte strobes, timed
-                                                 apply, refused GO), which fails under Verilator
-``isl_rx_delineate.v``         16/22   25/30     the receiver's unit testbench, not yet in the
+``isl_ram_1r1w.v``             19/21   54/60     not examined
+``isl_ram_sp.v``               29/31   40/44     not examined
+``isl_rx_delineate.v``         18/22   28/30     the receiver's unit testbench, not yet in the
                                                  coverage runs
-``isl_record_builder.v``       3/5     31/38     builder drops and a full descriptor queue, in the
-                                                 record builder's unit testbench
 =============================  ======  ========  ======================================================
-
-The following table lists the cover points that no run hit and the test that
-must reach each.
-
-================================================  ================================================
-Cover point                                       Test that must reach it
-================================================  ================================================
-``cg_builder_record.cp_type.drop``,               a record buffer overrun at the top level, or the
-``cg_builder_record.cp_drop_source.recbuf``       record builder's unit testbench under Verilator
-``cg_builder_flags.cp_giant.set``,                ``test-top-config``, which stops under Verilator
-``cg_capture_mode.cp_mode.filtered``,
-``c_rec_filtered``
-``cg_builder_flags.cp_gate_closed.set``,          a ``tb_top`` test that programs gate lists
-``cg_builder_flags.cp_guard.set``,
-``cg_builder_flags.cp_pt_gate.set``
-``cg_gate_state.cp_state.change_closed_closed``   a list change inside an mPacket whose gate is
-``cg_gate_state.cp_state.change_open_open``       closed, or open, at both octets
-================================================  ================================================
 
 3.2 Known issues
 ----------------
@@ -1049,8 +1035,10 @@ Test                           Issue
                                the port reset is neither recorded nor counted, while the
                                same mPacket in the first word and in about the twelfth is
                                received
-``coverage``                   10 of 89 cover points are not hit, and 15 runs fail under
-                               Verilator alone (3.1, 3.3)
+``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
+                               errors on port 3 (3.1), so its run adds no data, and
+                               ``test-trig-ontime`` is expected to fail there as it does in
+                               the simulator
 =============================  ================================================================
 
 3.3 Verilator and random start state
@@ -1073,11 +1061,28 @@ small module with the same loop shows as well. The two lag properties now
 compare against last cycle's lag held in flops of the loop, and both
 simulators agree.
 
-The unit testbench of the registers stops under Verilator on its own check
-of the unit valid signals, and the unit testbenches of the record builder,
-the event lane and the event merger report errors on each of their seeds, and
-the receive FIFO's on seed 3. Each of these runs passes in the simulator. They
-are in ``make coverage``, which fails for them, and none is yet explained.
+Six unit testbenches had failed under Verilator alone. Their causes are as
+follows.
+
+* The record builder's and the registers' testbenches declared a variable
+  with an initializer inside an ``always`` or ``initial`` block. Such a
+  variable is static, so Verilator sets it once at time zero, while the
+  simulator set it on every pass. The declaration and the assignment are now
+  separate statements.
+* The capture packer's testbench assigned ``item_valid`` both blocking and
+  non-blocking, which Verilator refuses. It now drives it non-blocking only.
+* The receive FIFO's testbench started counting write edges 0.01 ns after the
+  read edge that released the read-side reset. Where a write edge fell in that
+  gap, the count came out one short. The count now starts at the first write
+  edge that reads the reset released.
+* The event lane's and the event merger's testbenches pass in the coverage
+  build at ``-O0`` on every seed and fail at Verilator's default
+  optimization. With only the expand pass turned off (``-fno-expand``) the
+  lane passes, and with only module inlining turned off (``-fno-inline``) the
+  merger passes, so ``dv/cover/cover.mk`` builds these two units that way.
+  At the default, the lane released trigger-input events with their TIN
+  field read as 0, and the merger released descriptors of time, address and
+  length 0. Each run that failed passes in the simulator.
 
 The coverage builds also showed three testbench constructs that Verilator
 handles differently. A comparison with ``1'bx`` is true for a 0 in its
@@ -1232,9 +1237,11 @@ step with FRER and triggers running    and armed sequencers across a backward st
                                        the gate events, verdicts and firings against the
                                        trigger model, but not the records' gate bits, which
                                        ``test-top-gate-step`` checks without FRER or triggers
-Octets of dropped builder markers      ``test-top-dropmix`` checks the counts and the total
-                                       octets, but its builder markers count line events,
-                                       whose WIRELEN is 0
+Octets of dropped builder markers      ``test-top-dropwire`` checks the total octets with
+                                       frames among the dropped records, but every builder
+                                       marker of the run is dropped in staging, so no builder
+                                       marker that counts frames reaches the ring and is
+                                       checked alone
 The changed FRER plan beyond its       not built. The verdict stages are tested alone by
 verdict stages (row table, stage G,    ``test-unit-frer_verdict`` and are not part of the design
 lane hold, verdict join, counters)
