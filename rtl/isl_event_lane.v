@@ -29,6 +29,20 @@ module isl_event_lane #(
     output wire                                  m_wm_valid,
     output wire [                `ISL_EVC_W-1:0] m_wm_data,
 
+    // Arrivals, with the handle of every analyzed frame end
+    output wire [              `ISL_EVL_SOURCES-1:0] m_arr_valid,
+    output wire [  `ISL_EVL_SOURCES*`ISL_EVL_AW-1:0] m_arr_index,
+    output wire [              `ISL_EVL_SOURCES-1:0] m_arr_row,
+    output wire [`ISL_EVL_SOURCES*`ISL_HANDLE_W-1:0] m_arr_handle,
+
+    // Releases, one per output slot, two cycles ahead of the slot
+    output wire [               `ISL_EVL_SOURCES-1:0] m_rel_valid,
+    output wire [`ISL_EVL_SOURCES*`ISL_EVL_SRC_W-1:0] m_rel_source,
+    output wire [   `ISL_EVL_SOURCES*`ISL_EVL_AW-1:0] m_rel_index,
+
+    // Row ready of every queue entry, source-major
+    input wire [`ISL_EVL_SOURCES*`ISL_EVL_DEPTH-1:0] s_row_ok,
+
     // Builder status
     input wire [   `ISL_PORTS*`ISL_CNT_W-1:0] bld_drop_count,
     input wire [`ISL_PORTS*`ISL_EVB_QUEUE_CNT_W-1:0] bld_queue_peak,
@@ -57,6 +71,9 @@ module isl_event_lane #(
   localparam LW = `ISL_EVL_LAG_W;
   localparam LCW = `ISL_LATCOMP_W;
   localparam RW = 4;
+  localparam AW = `ISL_EVL_AW;
+  localparam DEPTH = `ISL_EVL_DEPTH;
+  localparam HDW = `ISL_HANDLE_W;
   localparam WARM_W = 3;
   localparam [LW-1:0] LAG_BASE = {{(LW - 32) {1'b0}}, L_EVT};
   localparam [LW-1:0] LAG_STEP = `ISL_EVL_LAG_STEP;
@@ -178,16 +195,27 @@ module isl_event_lane #(
   wire [S*`ISL_EVL_CNT_W-1:0] peak;
   wire [S-1:0] peak_clear;
   reg [S*2-1:0] pop_count;
+  wire [S-1:0] need_row;
+  wire [S-1:0] arr_take;
+  wire [S*AW-1:0] arr_index;
+  wire [S*AW-1:0] head_index;
+  wire [S-1:0] head_hold;
+  wire [S-1:0] second_hold;
 
   wire unused_tin = &{1'b0, s_tin_data[EW-1:`ISL_EVC_W]};
 
   assign in_valid = {s_tin_valid, s_ev_valid};
+
+  wire [S*HDW-1:0] arr_handle;
 
   genvar g;
   generate
     for (g = 0; g < S; g = g + 1) begin : g_src
       if (g == TIN) begin : g_tin
         wire [`ISL_EVC_W-1:0] narrow_head;
+
+        assign need_row[g] = 1'b0;
+        assign arr_handle[g*HDW+:HDW] = {HDW{1'b0}};
         wire [`ISL_EVC_W-1:0] narrow_second;
 
         isl_evl_fifo #(
@@ -202,6 +230,9 @@ module isl_event_lane #(
             .limit_hi_down(ct_hi_down_reg),
             .s_valid      (in_valid[g]),
             .s_data       (s_tin_data[`ISL_EVC_W-1:0]),
+            .s_need_row   (need_row[g]),
+            .arr_take     (arr_take[g]),
+            .arr_index    (arr_index[g*AW+:AW]),
             .head_valid   (head_valid[g]),
             .head_key     (head_key[g*KW+:KW]),
             .second_valid (second_valid[g]),
@@ -209,6 +240,10 @@ module isl_event_lane #(
             .third_valid  (third_valid[g]),
             .third_key    (third_key[g*KW+:KW]),
             .pop_count    (pop_count[g*2+:2]),
+            .row_ok       (s_row_ok[g*DEPTH+:DEPTH]),
+            .head_index   (head_index[g*AW+:AW]),
+            .head_hold    (head_hold[g]),
+            .second_hold  (second_hold[g]),
             .head_data    (narrow_head),
             .second_data  (narrow_second),
             .late_pulse   (late_pulse[g]),
@@ -220,6 +255,15 @@ module isl_event_lane #(
         assign head_data[g*EW+:EW]   = {{(EW - `ISL_EVC_W) {1'b0}}, narrow_head};
         assign second_data[g*EW+:EW] = {{(EW - `ISL_EVC_W) {1'b0}}, narrow_second};
       end else begin : g_port
+        // Analyzed frame end, section 20.2.1 of the specification
+        wire [EW-1:0] ev = s_ev_data[g*EW+:EW];
+        wire [`ISL_PH_W-1:0] ph = ev[`ISL_EV_PH];
+        wire unused_fields = &{1'b0, ev, ph};
+
+        assign need_row[g] = ev[`ISL_EV_END] & ev[`ISL_EV_FRAME_END] & ph[`ISL_PH_HIT] &
+                             ph[`ISL_CKEY_RTAG] & (ev[`ISL_EV_CHECK] == `ISL_CHK_FCS);
+        assign arr_handle[g*HDW+:HDW] = ph[`ISL_PH_HANDLE];
+
         isl_evl_fifo #(
             .WIDTH(EW)
         ) u_fifo (
@@ -232,6 +276,9 @@ module isl_event_lane #(
             .limit_hi_down(ct_hi_down_reg),
             .s_valid      (in_valid[g]),
             .s_data       (s_ev_data[g*EW+:EW]),
+            .s_need_row   (need_row[g]),
+            .arr_take     (arr_take[g]),
+            .arr_index    (arr_index[g*AW+:AW]),
             .head_valid   (head_valid[g]),
             .head_key     (head_key[g*KW+:KW]),
             .second_valid (second_valid[g]),
@@ -239,6 +286,10 @@ module isl_event_lane #(
             .third_valid  (third_valid[g]),
             .third_key    (third_key[g*KW+:KW]),
             .pop_count    (pop_count[g*2+:2]),
+            .row_ok       (s_row_ok[g*DEPTH+:DEPTH]),
+            .head_index   (head_index[g*AW+:AW]),
+            .head_hold    (head_hold[g]),
+            .second_hold  (second_hold[g]),
             .head_data    (head_data[g*EW+:EW]),
             .second_data  (second_data[g*EW+:EW]),
             .late_pulse   (late_pulse[g]),
@@ -255,13 +306,16 @@ module isl_event_lane #(
   // =========================================================================
   // The head and the second entry of every source are candidates, c = 2s + k.
   // A candidate leaves when it is at or below the bound, no third entry of
-  // another source comes before it, and fewer than five candidates do. All
-  // candidates before a leaving one leave too, so the released set is the
-  // lowest keys of the lane and a candidate's rank is its output slot.
+  // another source comes before it, no held candidate is at or before it, and
+  // fewer than five candidates do. All candidates before a leaving one leave
+  // too, so the released set is the lowest keys of the lane and a candidate's
+  // rank is its output slot.
   reg     [   C-1:0] cand_valid;
   reg     [C*KW-1:0] cand_key;
   reg     [   C-1:0] eligible;
   reg     [   C-1:0] blocked;
+  reg     [   C-1:0] held;
+  reg     [   C-1:0] stopped;
   reg     [ C*C-1:0] ahead;
   reg     [C*RW-1:0] rank;
   reg     [   C-1:0] pop;
@@ -277,6 +331,7 @@ module isl_event_lane #(
       cand_valid[x]      = (x[0] == 1'b0) ? head_valid[i] : second_valid[i];
       cand_key[x*KW+:KW] = (x[0] == 1'b0) ? head_key[i*KW+:KW] : second_key[i*KW+:KW];
       eligible[x]        = release_ok & cand_valid[x] & ~key_below(bound_key, cand_key[x*KW+:KW]);
+      held[x]            = cand_valid[x] & ((x[0] == 1'b0) ? head_hold[i] : second_hold[i]);
     end
 
     // Order of candidate y before candidate x
@@ -298,8 +353,10 @@ module isl_event_lane #(
       i              = x >> 1;
       rank[x*RW+:RW] = {RW{1'b0}};
       blocked[x]     = 1'b0;
+      stopped[x]     = held[x];
       for (y = 0; y < C; y = y + 1) begin
         rank[x*RW+:RW] = rank[x*RW+:RW] + {{(RW - 1) {1'b0}}, cand_valid[y] & ahead[y*C+x]};
+        stopped[x]     = stopped[x] | (held[y] & ahead[y*C+x]);
       end
       for (j = 0; j < S; j = j + 1) begin
         if (j != i) begin
@@ -307,14 +364,73 @@ module isl_event_lane #(
                                                                  cand_key[x*KW+:KW], i[SW-1:0]));
         end
       end
-      pop[x] = eligible[x] & ~blocked[x] & (rank[x*RW+:RW] < SLOT_LIMIT);
+      pop[x] = eligible[x] & ~blocked[x] & ~stopped[x] & (rank[x*RW+:RW] < SLOT_LIMIT);
     end
 
+    // The lowest queued key, when at or below the bound, gives the token even
+    // while it is held.
     for (i = 0; i < S; i = i + 1) begin
       pop_count[i*2+:2] = {1'b0, pop[2*i]} + {1'b0, pop[2*i+1]};
-      first[i]          = pop[2*i] & (rank[2*i*RW+:RW] == {RW{1'b0}});
+      first[i]          = eligible[2*i] & (rank[2*i*RW+:RW] == {RW{1'b0}});
     end
   end
+
+  // =========================================================================
+  // Arrival and release registers
+  // =========================================================================
+  reg [   SLOTS-1:0] rel_valid;
+  reg [SLOTS*SW-1:0] rel_source;
+  reg [SLOTS*AW-1:0] rel_index;
+  reg [      AW-1:0] cand_index;
+
+  always @* begin
+    rel_valid  = {SLOTS{1'b0}};
+    rel_source = {(SLOTS * SW) {1'b0}};
+    rel_index  = {(SLOTS * AW) {1'b0}};
+    for (x = 0; x < C; x = x + 1) begin
+      i          = x >> 1;
+      cand_index = head_index[i*AW+:AW] + {{(AW - 1) {1'b0}}, x[0]};
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        if (pop[x] && rank[x*RW+:RW] == j[RW-1:0]) begin
+          rel_valid[j]         = 1'b1;
+          rel_source[j*SW+:SW] = rel_source[j*SW+:SW] | i[SW-1:0];
+          rel_index[j*AW+:AW]  = rel_index[j*AW+:AW] | cand_index;
+        end
+      end
+    end
+  end
+
+  reg [       S-1:0] arr_valid_reg;
+  reg [    S*AW-1:0] arr_index_reg;
+  reg [       S-1:0] arr_row_reg;
+  reg [   S*HDW-1:0] arr_handle_reg;
+  reg [   SLOTS-1:0] rel_valid_reg;
+  reg [SLOTS*SW-1:0] rel_source_reg;
+  reg [SLOTS*AW-1:0] rel_index_reg;
+
+  always @(posedge clk) begin
+    arr_index_reg  <= arr_index;
+    arr_handle_reg <= arr_handle;
+    rel_source_reg <= rel_source;
+    rel_index_reg  <= rel_index;
+    if (!rst_n) begin
+      arr_valid_reg <= {S{1'b0}};
+      arr_row_reg   <= {S{1'b0}};
+      rel_valid_reg <= {SLOTS{1'b0}};
+    end else begin
+      arr_valid_reg <= arr_take;
+      arr_row_reg   <= arr_take & need_row;
+      rel_valid_reg <= rel_valid;
+    end
+  end
+
+  assign m_arr_valid  = arr_valid_reg;
+  assign m_arr_index  = arr_index_reg;
+  assign m_arr_row    = arr_row_reg;
+  assign m_arr_handle = arr_handle_reg;
+  assign m_rel_valid  = rel_valid_reg;
+  assign m_rel_source = rel_source_reg;
+  assign m_rel_index  = rel_index_reg;
 
   // =========================================================================
   // Output stage

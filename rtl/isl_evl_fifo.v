@@ -19,9 +19,12 @@ module isl_evl_fifo #(
     input wire [           39:0] limit_hi,
     input wire [           39:0] limit_hi_down,
 
-    // Events in
-    input wire             s_valid,
-    input wire [WIDTH-1:0] s_data,
+    // Events in, and the slot each one is written to
+    input  wire                   s_valid,
+    input  wire [      WIDTH-1:0] s_data,
+    input  wire                   s_need_row,
+    output wire                   arr_take,
+    output wire [`ISL_EVL_AW-1:0] arr_index,
 
     // First three entries
     output wire                      head_valid,
@@ -31,6 +34,12 @@ module isl_evl_fifo #(
     output wire                      third_valid,
     output wire [`ISL_EVL_KEY_W-1:0] third_key,
     input  wire [               1:0] pop_count,
+
+    // Row hold of the head and the second entry
+    input  wire [`ISL_EVL_DEPTH-1:0] row_ok,
+    output wire [   `ISL_EVL_AW-1:0] head_index,
+    output wire                      head_hold,
+    output wire                      second_hold,
 
     // Payload of the previous cycle's head and second entry
     output wire [WIDTH-1:0] head_data,
@@ -156,6 +165,42 @@ module isl_evl_fifo #(
   assign second_key   = key_reg[rd_ptr_second];
   assign third_valid  = count_reg > {{(CW - 2) {1'b0}}, 2'd2};
   assign third_key    = key_reg[rd_ptr_third];
+
+  // =========================================================================
+  // Row hold
+  // =========================================================================
+  // An entry that needs a row waits for its row_ok, and in the cycle after
+  // its arrival also ignores it. The young bit covers that cycle, because
+  // row_ok can still hold the value left by the entry's previous event.
+  reg  [DEPTH-1:0] need_row_reg;
+  reg  [DEPTH-1:0] young_reg;
+  reg  [DEPTH-1:0] take_onehot;
+  wire [DEPTH-1:0] waiting = need_row_reg & ~(row_ok & ~young_reg);
+
+  always @* begin
+    take_onehot             = {DEPTH{1'b0}};
+    take_onehot[wr_ptr_reg] = take;
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      need_row_reg[wr_ptr_reg] <= s_need_row;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      young_reg <= {DEPTH{1'b0}};
+    end else begin
+      young_reg <= take_onehot;
+    end
+  end
+
+  assign head_index  = rd_ptr_reg;
+  assign head_hold   = waiting[rd_ptr_reg];
+  assign second_hold = waiting[rd_ptr_second];
+  assign arr_take    = take;
+  assign arr_index   = wr_ptr_reg;
 
   // =========================================================================
   // Payload

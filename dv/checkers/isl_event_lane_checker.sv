@@ -15,7 +15,9 @@ module isl_evl_fifo_checker (
     input logic                      head_valid,
     input logic                      second_valid,
     input logic                      drop,
-    input logic [`ISL_EVL_CNT_W-1:0] count_reg
+    input logic [`ISL_EVL_CNT_W-1:0] count_reg,
+    input logic                      head_hold,
+    input logic                      second_hold
 );
 
   a_pop_limit :
@@ -33,6 +35,14 @@ module isl_evl_fifo_checker (
   a_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count_reg <= `ISL_EVL_DEPTH)
   else $error("lane queue holds more than its depth");
+
+  a_hold_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop_count != 2'd0) |-> !head_hold)
+  else $error("lane released a head that waits for its row");
+
+  a_hold_second :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop_count == 2'd2) |-> !second_hold)
+  else $error("lane released a second entry that waits for its row");
 
   // No event is dropped at line rate.
   a_no_drop :
@@ -279,3 +289,35 @@ module isl_event_lane_out_checker (
 endmodule
 
 bind isl_event_lane isl_event_lane_out_checker u_out_checker (.*);
+
+// =============================================================================
+// Row hold across sources
+// =============================================================================
+module isl_event_lane_hold_checker #(
+    parameter int C = 2 * `ISL_EVL_SOURCES
+) (
+    input logic           clk,
+    input logic           rst_n,
+    input logic [  C-1:0] pop,
+    input logic [  C-1:0] held,
+    input logic [C*C-1:0] ahead
+);
+
+  logic passed_held;
+
+  always_comb begin
+    passed_held = 1'b0;
+    for (int x = 0; x < C; x++) begin
+      for (int y = 0; y < C; y++) begin
+        if (pop[x] && held[y] && (y == x || ahead[y*C+x])) passed_held = 1'b1;
+      end
+    end
+  end
+
+  a_hold_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !passed_held)
+  else $error("lane released an event at or behind a held frame end");
+
+endmodule
+
+bind isl_event_lane isl_event_lane_hold_checker u_hold_checker (.*);

@@ -26,6 +26,17 @@ module tb;
   localparam int LATE_LAT = 3;
   localparam int DEPTH = 32;
   localparam int TIN_ID_BASE = 32'h4000_0000;
+  localparam int AW = `ISL_EVL_AW;
+  localparam int SW = `ISL_EVL_SRC_W;
+  localparam int HDW = `ISL_HANDLE_W;
+
+  // A frame end that needs a row leaves no earlier than two cycles after its
+  // arrival, and only from the cycle in which its row_ok is seen.
+  localparam int ROW_MIN = 2;
+
+  // Waits are bounded by WAIT_MAX outside the long-hold phase, and by this
+  // within it, cycles after the event's earliest release
+  localparam int HOLD_WAIT_MAX = 40;
 
   // Queueing allowance for line rate with worst-case bunching, cycles
   localparam int WAIT_MAX = 6;
@@ -41,8 +52,10 @@ module tb;
   localparam int PH_SILENT = 3;
   localparam int PH_LATE = 4;
   localparam int PH_LATCOMP = 5;
-  localparam int PH_DRAIN = 6;
-  localparam int PH_REGS = 7;
+  localparam int PH_HOLD = 6;
+  localparam int PH_DRAIN = 7;
+  localparam int PH_REGS = 8;
+  localparam int PHASES = 9;
   localparam int PHASE_CYCLES = 12000;
 
   // =========================================================================
@@ -68,6 +81,14 @@ module tb;
   logic [                   `ISL_REG_DATA_W-1:0] rb_wdata;
   logic                                          rb_ack;
   logic [                   `ISL_REG_DATA_W-1:0] rb_rdata;
+  logic [                                 S-1:0] m_arr_valid;
+  logic [                              S*AW-1:0] m_arr_index;
+  logic [                                 S-1:0] m_arr_row;
+  logic [                             S*HDW-1:0] m_arr_handle;
+  logic [                                 S-1:0] m_rel_valid;
+  logic [                              S*SW-1:0] m_rel_source;
+  logic [                              S*AW-1:0] m_rel_index;
+  logic [                           S*DEPTH-1:0] s_row_ok;
 
   isl_event_lane u_dut (
       .clk           (clk),
@@ -82,6 +103,14 @@ module tb;
       .m_ev_data     (m_ev_data),
       .m_wm_valid    (m_wm_valid),
       .m_wm_data     (m_wm_data),
+      .m_arr_valid   (m_arr_valid),
+      .m_arr_index   (m_arr_index),
+      .m_arr_row     (m_arr_row),
+      .m_arr_handle  (m_arr_handle),
+      .m_rel_valid   (m_rel_valid),
+      .m_rel_source  (m_rel_source),
+      .m_rel_index   (m_rel_index),
+      .s_row_ok      (s_row_ok),
       .bld_drop_count(bld_drop_count),
       .bld_queue_peak(bld_queue_peak),
       .rb_valid      (rb_valid),
@@ -107,6 +136,9 @@ module tb;
     int            src;
     int            due;
     int            arrival;
+    bit            need_row;
+    int            row_cycle;
+    int            index;
   } expect_t;
 
   expect_t         expected        [int];
@@ -125,8 +157,8 @@ module tb;
   int               released;
   int               late_expected;
   int               tin_expected   [4];
-  int               wait_max_seen  [8];
-  int               late_phase     [8];
+  int               wait_max_seen  [PHASES];
+  int               late_phase     [PHASES];
   int               wait_hist      [0:15];
   int               on_time;
   logic    [TW-1:0] last_wm;
@@ -161,6 +193,30 @@ module tb;
     return c;
   endfunction
 
+  // Row side as FRER drives it
+  int   arr_last        [S];
+  int   entry_id        [S][DEPTH];
+  int   next_index      [S];
+  int   set_at          [S][DEPTH];
+  int   clear_at        [S][DEPTH];
+  bit   row_ok_bit      [S][DEPTH];
+  int   rel_id          [S];
+  bit   rel_pending     [S];
+  int   hold_floor;
+  int   row_events;
+  int   row_held;
+  int   young_held;
+  int   stale_at_arrival;
+  int   row_percent;
+
+  // Analyzed frame end, section 20.2.1 of the specification
+  function automatic bit need_row_of(int src, logic [EW-1:0] data);
+    logic [`ISL_PH_W-1:0] ph;
+    ph = data[`ISL_EV_PH];
+    return src < P && data[`ISL_EV_END] && data[`ISL_EV_FRAME_END] && ph[`ISL_PH_HIT] &&
+        ph[`ISL_CKEY_RTAG] && data[`ISL_EV_CHECK] == `ISL_CHK_FCS;
+  endfunction
+
   // Every expected value follows from the arrival cycle and the rules of the
   // specification, the due cycle once core time is known.
   task automatic register_event(int id, int src, logic [EW-1:0] data, int b);
@@ -175,6 +231,9 @@ module tb;
     e.late    = (t <= r) || (t > ct_hist[b-1]);
     e.t       = e.late ? r : t;
     e.due     = -1;
+    e.need_row = need_row_of(src, data);
+    e.row_cycle = -1;
+    e.index   = -1;
     // An event below the newest queued event of its source is raised to it.
     // The stimulus sends one only while that event is certainly queued.
     if (e.t < src_last[src]) begin
@@ -190,6 +249,7 @@ module tb;
     end
     src_last[src] = e.t;
     expected[id]  = e;
+    arr_last[src] = id;
   endtask
 
   // Cycle in which core time is expected to reach t, at the nominal step
@@ -217,6 +277,21 @@ module tb;
   function automatic int pick(int lo, int hi);
     return lo + ($urandom % (hi - lo + 1));
   endfunction
+
+  // Makes an event an analyzed frame end in percent of the cases, and in
+  // another tenth misses exactly one of the five conditions
+  task automatic mark_row(inout logic [EW-1:0] ev, input int percent);
+    int r;
+    int miss;
+    r    = $urandom % 100;
+    miss = (r < percent) ? -1 : ((r < percent + 10) ? pick(0, 4) : -2);
+    if (miss == -2) return;
+    ev[`ISL_EV_END]       = (miss != 0);
+    ev[`ISL_EV_FRAME_END] = (miss != 1);
+    ev[`ISL_EV_CHECK]     = (miss != 2) ? `ISL_CHK_FCS : 2'(pick(2, 3));
+    ev[`ISL_EV_PH][`ISL_PH_HIT]    = (miss != 3);
+    ev[`ISL_EV_PH][`ISL_CKEY_RTAG] = (miss != 4);
+  endtask
 
   // One mPacket of a port, starting at the port's wire time
   task automatic make_mpacket(int p);
@@ -323,18 +398,22 @@ module tb;
     gap      = 1'b0;
     for (int s = 0; s < S; s++) begin
       if (!m_ev_valid[s]) begin
+        if (rel_pending[s]) error($sformatf("release of slot %0d without an event", s));
         gap = 1'b1;
         continue;
       end
       if (gap) error("slots not packed from slot 0");
       d   = m_ev_data[s*EW+:EW];
       src = d[`ISL_EV_TIN] != 4'd0 ? 4 : int'(d[`ISL_EV_PORT]);
-      id  = (src == 4) ? TIN_ID_BASE + int'(d[`ISL_EV_CMP]) : int'(d[`ISL_EV_PH][31:0]);
+      id  = (src == 4) ? TIN_ID_BASE + int'(d[`ISL_EV_CMP]) : int'(d[`ISL_EV_PH][151:120]);
       found = expected.exists(id);
       if (!found) begin
         error($sformatf("unknown or repeated event id %0d", id));
         continue;
       end
+      if (!rel_pending[s]) error($sformatf("event %0d in slot %0d without a release", id, s));
+      else if (rel_id[s] != id)
+        error($sformatf("slot %0d holds event %0d, release named event %0d", s, id, rel_id[s]));
       if (src_count[src] == 2) error("three events of one source in one cycle");
       src_count[src]++;
       if (expected[id].src != src) error("event left on the wrong source");
@@ -364,7 +443,30 @@ module tb;
       end
       wait_cycles = cycle - expected[id].due;
       if (wait_cycles < 0) error($sformatf("event %0d released %0d cycles early", id, -wait_cycles));
-      if (wait_cycles > WAIT_MAX && cycle > lowered_at + 200) error($sformatf("event %0d waited %0d cycles", id, wait_cycles));
+
+      // row hold, and the wait that holds of lower keys add
+      if (expected[id].need_row) begin
+        row_events++;
+        if (expected[id].row_cycle < 0) begin
+          error($sformatf("event %0d needs a row and was never announced", id));
+        end else begin
+          if (cycle - OUT_LAT < expected[id].arrival + ROW_MIN)
+            error($sformatf("event %0d released %0d cycles after its arrival", id,
+                            cycle - OUT_LAT - expected[id].arrival));
+          if (cycle - OUT_LAT < expected[id].row_cycle)
+            error($sformatf("event %0d released %0d cycles before its row_ok", id,
+                            expected[id].row_cycle - cycle + OUT_LAT));
+          if (expected[id].row_cycle + OUT_LAT > expected[id].due) row_held++;
+          if (expected[id].arrival + ROW_MIN + OUT_LAT > expected[id].due) young_held++;
+          if (expected[id].row_cycle + OUT_LAT > hold_floor)
+            hold_floor = expected[id].row_cycle + OUT_LAT;
+          if (expected[id].arrival + ROW_MIN + OUT_LAT > hold_floor)
+            hold_floor = expected[id].arrival + ROW_MIN + OUT_LAT;
+        end
+      end
+      if (hold_floor > expected[id].due) wait_cycles = cycle - hold_floor;
+      if (wait_cycles > ((phase == PH_HOLD) ? HOLD_WAIT_MAX : WAIT_MAX) && cycle > lowered_at + 200)
+        error($sformatf("event %0d waited %0d cycles", id, wait_cycles));
       if (phase == PH_ISOLATED && wait_cycles != 0) error("isolated event not released on time");
       if (wait_cycles >= 0 && wait_cycles < 16) wait_hist[wait_cycles]++;
       if (wait_cycles > wait_max_seen[phase]) wait_max_seen[phase] = wait_cycles;
@@ -372,6 +474,92 @@ module tb;
       checks++;
       released++;
       expected.delete(id);
+    end
+  endtask
+
+  // =========================================================================
+  // Row side: arrival and release registers, row_ok
+  // =========================================================================
+  // row_ok of an analyzed frame end is set after a random delay from the
+  // cycle in which its arrival is seen. A release clears its entry's row_ok
+  // in half of the cases, the other entries keep it until the next arrival
+  // there, so a stale row_ok is still seen in the cycle after that arrival.
+  function automatic int row_delay();
+    int r;
+    r = $urandom % 10;
+    if (phase == PH_HOLD) return pick(0, 16);
+    if (phase == PH_LATE) return (r < 8) ? 0 : 1;
+    if (r < 6) return 0;
+    if (r < 9) return pick(1, 2);
+    return pick(3, 4);
+  endfunction
+
+  task automatic check_row_side();
+    int            id;
+    int            src;
+    int            index;
+    int            delay;
+    bit            gap;
+    logic [EW-1:0] data;
+
+    for (int k = 0; k < S; k++) begin
+      if (m_arr_valid[k] !== (arr_last[k] != -1)) begin
+        error($sformatf("arrival register of source %0d is %0b", k, m_arr_valid[k]));
+      end
+      if (m_arr_valid[k] && arr_last[k] != -1) begin
+        id    = arr_last[k];
+        index = int'(m_arr_index[k*AW+:AW]);
+        data  = expected[id].data;
+        if (index != next_index[k]) error($sformatf("arrival index %0d of source %0d, expected %0d",
+                                                   index, k, next_index[k]));
+        next_index[k] = (next_index[k] + 1) % DEPTH;
+        if (m_arr_row[k] !== expected[id].need_row)
+          error($sformatf("arrival of event %0d: need_row %0b", id, m_arr_row[k]));
+        if (k < P && m_arr_handle[k*HDW+:HDW] !== data[`ISL_EV_PH][`ISL_PH_HANDLE])
+          error($sformatf("arrival of event %0d: handle differs", id));
+        if (k == P && m_arr_handle[k*HDW+:HDW] !== '0) error("trigger-input arrival with a handle");
+        entry_id[k][index]   = id;
+        expected[id].index   = index;
+        set_at[k][index]     = -1;
+        clear_at[k][index]   = cycle + 1;
+        if (expected[id].need_row) begin
+          if (row_ok_bit[k][index]) stale_at_arrival++;
+          delay                  = row_delay();
+          set_at[k][index]       = cycle + 1 + delay;
+          expected[id].row_cycle = cycle + 1 + delay;
+        end else if ($urandom % 2 == 0) begin
+          set_at[k][index] = cycle + 1 + pick(0, 3);
+        end
+      end
+      arr_last[k] = -1;
+    end
+
+    gap = 1'b0;
+    for (int j = 0; j < S; j++) begin
+      rel_pending[j] = m_rel_valid[j];
+      if (!m_rel_valid[j]) begin
+        gap = 1'b1;
+        continue;
+      end
+      if (gap) error("release slots not packed from slot 0");
+      src   = int'(m_rel_source[j*SW+:SW]);
+      index = int'(m_rel_index[j*AW+:AW]);
+      if (src >= S) begin
+        error($sformatf("release of source %0d", src));
+        continue;
+      end
+      rel_id[j] = entry_id[src][index];
+      entry_id[src][index] = -1;
+      if ($urandom % 2 == 0) clear_at[src][index] = cycle + 1;
+    end
+
+    // row_ok seen in this cycle, a set winning over a clear
+    for (int k = 0; k < S; k++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (clear_at[k][e] == cycle) row_ok_bit[k][e] = 1'b0;
+        if (set_at[k][e] == cycle) row_ok_bit[k][e] = 1'b1;
+        s_row_ok[k*DEPTH+e] = row_ok_bit[k][e];
+      end
     end
   endtask
 
@@ -414,6 +602,21 @@ module tb;
     quiet          = 0;
     foreach (tin_expected[i]) tin_expected[i] = 0;
     foreach (src_last[i]) src_last[i] = '0;
+    foreach (arr_last[i]) arr_last[i] = -1;
+    foreach (next_index[i]) next_index[i] = 0;
+    foreach (rel_pending[i]) rel_pending[i] = 1'b0;
+    foreach (rel_id[i]) rel_id[i] = -1;
+    foreach (entry_id[k, e]) entry_id[k][e] = -1;
+    foreach (set_at[k, e]) set_at[k][e] = -1;
+    foreach (clear_at[k, e]) clear_at[k][e] = -1;
+    foreach (row_ok_bit[k, e]) row_ok_bit[k][e] = 1'b0;
+    s_row_ok         = '0;
+    hold_floor       = 0;
+    row_events       = 0;
+    row_held         = 0;
+    young_held       = 0;
+    stale_at_arrival = 0;
+    row_percent      = 15;
     foreach (latcomp_set[i]) latcomp_set[i] = 32'd0;
     cfg_latcomp    = '0;
     reorders       = 0;
@@ -440,6 +643,7 @@ module tb;
 
       // outputs of this cycle
       check_outputs();
+      check_row_side();
 
       // core time and its history
       core_time      = core_time + CYCLE + (($urandom % 16 == 0) ? 80'd3 : 80'd0);
@@ -493,6 +697,12 @@ module tb;
             ev_permille = 1000;
             len_fixed = 64;
           end
+          PH_HOLD: begin
+            octet_mode = 0;
+            ev_permille = 400;
+            len_fixed = 0;
+            row_percent = 30;
+          end
           default: ;
         endcase
       end
@@ -502,6 +712,7 @@ module tb;
       for (int p = 0; p < P; p++) begin
         bit active;
         active = (phase == PH_RANDOM) || (phase == PH_BUNCH) || (phase == PH_LATCOMP) ||
+                 (phase == PH_HOLD) ||
                  (phase == PH_SILENT && p != 2) || (phase == PH_LATE && p != 3);
         if (phase == PH_ISOLATED) active = (p == (phase_cycle / 200) % P) && (phase_cycle % 200 == 0);
         if (active && pend[p].size() < 64 &&
@@ -526,8 +737,8 @@ module tb;
           ev[`ISL_EV_LATE]            = 1'b0;
           ev[`ISL_EV_WM]              = 1'b0;
           ev[`ISL_EV_TIN]             = 4'd0;
-          ev[`ISL_EV_PH]              = '0;
-          ev[`ISL_EV_PH][31:0]        = 32'(next_id);
+          ev[`ISL_EV_PH][151:120]     = 32'(next_id);
+          mark_row(ev, row_percent);
           void'(pend[p].pop_front());
           s_ev_valid[p]               = 1'b1;
           s_ev_data[p*EW+:EW]         = ev;
@@ -542,7 +753,8 @@ module tb;
         ev                   = '0;
         ev[`ISL_EV_TIME]     = src_last[2] - 80'(pick(1, 3000));
         ev[`ISL_EV_PORT]     = 2'd2;
-        ev[`ISL_EV_PH][31:0] = 32'(next_id);
+        ev[`ISL_EV_PH][151:120] = 32'(next_id);
+        mark_row(ev, 30);
         s_ev_valid[2]        = 1'b1;
         s_ev_data[2*EW+:EW]  = ev;
         register_event(next_id, 2, ev, cycle);
@@ -559,7 +771,9 @@ module tb;
           default: ev[`ISL_EV_TIME] = ct_hist[cycle-1] + 80'(pick(1, 1000)) * 80'(pick(1, 70000));
         endcase
         ev[`ISL_EV_PORT]     = 2'd3;
-        ev[`ISL_EV_PH][31:0] = 32'(next_id);
+        ev[`ISL_EV_PH][151:120] = 32'(next_id);
+        ev[`ISL_EV_PH][`ISL_PH_HANDLE] = 12'($urandom);
+        mark_row(ev, 50);
         s_ev_valid[3]        = 1'b1;
         s_ev_data[3*EW+:EW]  = ev;
         register_event(next_id, 3, ev, cycle);
@@ -628,7 +842,7 @@ module tb;
     // Summary
     // =======================================================================
     if (expected.size() != 0) error($sformatf("%0d events never left the lane", expected.size()));
-    for (int i = 0; i <= PH_LATCOMP; i++)
+    for (int i = 0; i < PH_DRAIN; i++)
       $display("MEASURE phase %0d longest wait %0d cycles, late events %0d", i, wait_max_seen[i],
                late_phase[i]);
     for (int i = 0; i < 8; i++) $display("MEASURE wait %0d cycles: %0d events", i, wait_hist[i]);
@@ -637,6 +851,12 @@ module tb;
     if (checks < 20000) error($sformatf("only %0d checks ran", checks));
     if (late_expected < 50) error("too few late events");
     if (reorders < 50) error($sformatf("only %0d events below their source's previous one", reorders));
+    $display("MEASURE frame ends needing a row: %0d, held by row_ok %0d, held by age %0d, stale row_ok at arrival %0d",
+             row_events, row_held, young_held, stale_at_arrival);
+    if (row_events < 2000) error($sformatf("only %0d frame ends needing a row", row_events));
+    if (row_held < 200) error($sformatf("only %0d frame ends held by their row_ok", row_held));
+    if (young_held < 20) error($sformatf("only %0d frame ends held in the cycle after arrival", young_held));
+    if (stale_at_arrival < 20) error($sformatf("only %0d arrivals saw a stale row_ok", stale_at_arrival));
     $display("MEASURE events raised to their source's previous time: %0d", reorders);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
