@@ -45,6 +45,13 @@ module isl_analysis (
     input wire [          `ISL_PORTS*`ISL_CNT_W-1:0] evb_drop_count,
     input wire [`ISL_PORTS*`ISL_EVB_QUEUE_CNT_W-1:0] evb_queue_peak,
 
+    // Stream table responses and parser results of the four ports
+    input wire [              `ISL_PORTS-1:0] sid_valid,
+    input wire [              `ISL_PORTS-1:0] sid_hit,
+    input wire [`ISL_PORTS*`ISL_HANDLE_W-1:0] sid_handle,
+    input wire [              `ISL_PORTS-1:0] ph_valid,
+    input wire [    `ISL_PORTS*`ISL_PH_W-1:0] ph_data,
+
     // Counters of the capture path, for the statistics
     input wire [                         `ISL_TIME_W-1:0] rec_release_time,
     input wire [`ISL_PORTS*`ISL_BLD_CNT_N*`ISL_CNT_W-1:0] bld_counters,
@@ -70,16 +77,31 @@ module isl_analysis (
   // =========================================================================
   // Trigger inputs and event lane
   // =========================================================================
-  wire                                  tin_valid;
-  wire [                 `ISL_EV_W-1:0] tin_data;
-  wire [                `ISL_TIN_N-1:0] tin_rise;
-  wire [          `ISL_EVL_SOURCES-1:0] lane_ev_valid;
-  wire [`ISL_EVL_SOURCES*`ISL_EV_W-1:0] lane_ev_data;
-  wire                                  lane_wm_valid;
-  wire [                `ISL_EVC_W-1:0] lane_wm_data;
-  wire [                `ISL_CNT_W-1:0] lane_late_count;
-  wire                                  lane_rb_ack;
-  wire [           `ISL_REG_DATA_W-1:0] lane_rb_rdata;
+  wire                                       tin_valid;
+  wire [                      `ISL_EV_W-1:0] tin_data;
+  wire [                     `ISL_TIN_N-1:0] tin_rise;
+  wire [               `ISL_EVL_SOURCES-1:0] lane_ev_valid;
+  wire [     `ISL_EVL_SOURCES*`ISL_EV_W-1:0] lane_ev_data;
+  wire                                       lane_wm_valid;
+  wire [                     `ISL_EVC_W-1:0] lane_wm_data;
+  wire [                     `ISL_CNT_W-1:0] lane_late_count;
+  wire                                       lane_rb_ack;
+  wire [                `ISL_REG_DATA_W-1:0] lane_rb_rdata;
+  wire [               `ISL_EVL_SOURCES-1:0] lane_arr_valid;
+  wire [   `ISL_EVL_SOURCES*`ISL_EVL_AW-1:0] lane_arr_index;
+  wire [               `ISL_EVL_SOURCES-1:0] lane_arr_row;
+  wire [ `ISL_EVL_SOURCES*`ISL_HANDLE_W-1:0] lane_arr_handle;
+  wire [               `ISL_EVL_SOURCES-1:0] lane_rel_valid;
+  wire [`ISL_EVL_SOURCES*`ISL_EVL_SRC_W-1:0] lane_rel_source;
+  wire [   `ISL_EVL_SOURCES*`ISL_EVL_AW-1:0] lane_rel_index;
+  wire [`ISL_EVL_SOURCES*`ISL_EVL_DEPTH-1:0] lane_row_ok;
+
+  // The FRER unit in the event path reads its rows itself, so every lane
+  // entry has its row and the hints and lane registers go unused.
+  assign lane_row_ok = {(`ISL_EVL_SOURCES * `ISL_EVL_DEPTH) {1'b1}};
+  wire unused_row_side = &{1'b0, sid_valid, sid_hit, sid_handle, ph_valid, ph_data, lane_arr_valid,
+                           lane_arr_index, lane_arr_row, lane_arr_handle, lane_rel_valid,
+                           lane_rel_source, lane_rel_index};
 
   isl_trig_in u_trig_in (
       .clk        (clk),
@@ -104,6 +126,14 @@ module isl_analysis (
       .m_ev_data     (lane_ev_data),
       .m_wm_valid    (lane_wm_valid),
       .m_wm_data     (lane_wm_data),
+      .m_arr_valid   (lane_arr_valid),
+      .m_arr_index   (lane_arr_index),
+      .m_arr_row     (lane_arr_row),
+      .m_arr_handle  (lane_arr_handle),
+      .m_rel_valid   (lane_rel_valid),
+      .m_rel_source  (lane_rel_source),
+      .m_rel_index   (lane_rel_index),
+      .s_row_ok      (lane_row_ok),
       .bld_drop_count(evb_drop_count),
       .bld_queue_peak(evb_queue_peak),
       .rb_valid      (rb_valid_trig),

@@ -51,6 +51,10 @@ module isl_port_pipe #(
     input  wire                     s_sid_hit,
     input  wire [`ISL_HANDLE_W-1:0] s_sid_handle,
 
+    // Parser result, for the FRER prefetch
+    output wire                 m_ph_valid,
+    output wire [`ISL_PH_W-1:0] m_ph_data,
+
     // Descriptors and watermark
     output wire                       m_desc_valid,
     input  wire                       m_desc_ready,
@@ -110,6 +114,9 @@ module isl_port_pipe #(
   wire [`ISL_REG_DATA_W-1:0] pt_rdata;
   wire                       gate_ack;
   wire [`ISL_REG_DATA_W-1:0] gate_rdata;
+
+  assign m_ph_valid = ph_valid;
+  assign m_ph_data = ph_data;
 
   assign rx_take = s_rx_valid && builder_ready;
   assign s_rx_ready = builder_ready;

@@ -288,6 +288,8 @@ module isl_tsn_analyzer (
   wire [           P*`ISL_EV_W-1:0] evb_data;
   wire [          P*`ISL_CNT_W-1:0] evb_drop_count;
   wire [P*`ISL_EVB_QUEUE_CNT_W-1:0] evb_queue_peak;
+  wire [                     P-1:0] ph_valid;
+  wire [           P*`ISL_PH_W-1:0] ph_data;
   wire                              fire_valid;
   wire [                       1:0] fire_seq;
   wire [                    TW-1:0] fire_event_time;
@@ -467,6 +469,8 @@ module isl_tsn_analyzer (
           .s_sid_valid    (sid_rsp_valid[p]),
           .s_sid_hit      (sid_rsp_hit[p]),
           .s_sid_handle   (sid_rsp_handle[p*`ISL_HANDLE_W+:`ISL_HANDLE_W]),
+          .m_ph_valid     (ph_valid[p]),
+          .m_ph_data      (ph_data[p*`ISL_PH_W+:`ISL_PH_W]),
           .m_desc_valid   (desc_valid[p]),
           .m_desc_ready   (desc_ready[p]),
           .m_desc_time    (desc_time[p*TW+:TW]),
@@ -773,6 +777,11 @@ module isl_tsn_analyzer (
       .evb_data        (evb_data),
       .evb_drop_count  (evb_drop_count),
       .evb_queue_peak  (evb_queue_peak),
+      .sid_valid       (sid_rsp_valid),
+      .sid_hit         (sid_rsp_hit),
+      .sid_handle      (sid_rsp_handle),
+      .ph_valid        (ph_valid),
+      .ph_data         (ph_data),
       .rec_release_time(rec_release_point),
       .bld_counters    (bld_counters),
       .pk_counters     (pk_counters),
