@@ -3774,6 +3774,15 @@ own source with lower keys leave. When the lag is lowered, every event that
 falls due at once leaves at up to five per cycle, so the wait rises for a
 while (16 cycles were measured after a 50 ns step at line rate).
 
+An analyzed frame end (section 20.2.1) needs its stream's row in FRER. It is
+held while the ``row_ok`` bit of its queue entry is clear, and in the cycle
+after its arrival whatever that bit holds, because the bit can still carry the
+value left by the entry's previous event. While a candidate is held, no event
+of a higher key leaves, so the output stays in key order. An analyzed frame end
+therefore leaves no earlier than two cycles after its arrival, and the cycles
+it is held count as wait for it and for every event of a higher key that is
+due.
+
 18.4.3 Late events
 ~~~~~~~~~~~~~~~~~~
 
@@ -3789,7 +3798,8 @@ A late event has its time raised to ``B``. An event whose time, after that
 step, lies below the newest event still queued from its own source is raised
 to that event's time. A port gives such an event when a raised LATCOMP takes
 effect. Both kinds carry ``ISL_EV_LATE`` and are counted in EVL_LATE. A late
-event is presented in cycle ``b + 3`` when nothing of lower key waits. Its
+event is presented in cycle ``b + 3`` when nothing of lower key waits, and a
+late analyzed frame end in cycle ``b + 4`` or later, as its ``row_ok`` allows. Its
 raised time is at or above every key already released and every key queued
 ahead of it in its source, so the output stays in order.
 
@@ -3822,6 +3832,34 @@ Signal             Width   Description
 =================  ======  ==================================================
 
 A trigger-input event carries only the common part, and its end payload is 0.
+
+The lane also tells FRER which queue entry every event takes and leaves, so
+that FRER can fetch the rows of analyzed frame ends while they wait. The
+following table lists these signals. Every output is a flop. An arrival is
+given in the cycle after the queue takes the event, and a release in the
+cycle after the release decision, one cycle ahead of the event's slot on
+``m_ev_*``.
+
+==================  ======  ==================================================
+Signal              Width   Description
+==================  ======  ==================================================
+``m_arr_valid``     5       source ``k`` took an event (a dropped event gives
+                            none)
+``m_arr_index``     5x5     queue entry of that event
+``m_arr_row``       5       the event is an analyzed frame end (20.2.1), never
+                            set for the trigger inputs
+``m_arr_handle``    5x12    ``ISL_PH_HANDLE`` of the event, 0 for the trigger
+                            inputs
+``m_rel_valid``     5       output slot ``j`` of the next cycle's batch is
+                            filled, slots filled from slot 0
+``m_rel_source``    5x3     source of slot ``j``
+``m_rel_index``     5x5     queue entry of slot ``j``
+``s_row_ok``        5x32    input, bit ``32k + i`` set lets the analyzed frame
+                            end in entry ``i`` of source ``k`` leave
+==================  ======  ==================================================
+
+A full queue takes no event in a cycle in which it releases one, so an entry
+released in one cycle is refilled in the next cycle at the earliest.
 
 18.4.6 Constants
 ~~~~~~~~~~~~~~~~
