@@ -506,7 +506,9 @@ preempt_tracker       every decision kind, fragment-count wrap, gates during a
                       preemption, port reset between fragments
 event_builder         event times, kinds and payload, mid-frame decisions
 trig_in               edges on the four inputs against the stated resolution
-event_lane            order, two releases per source, late events, tokens, LATCOMP
+event_lane            order, two releases per source, late events, tokens, LATCOMP,
+                      arrival and release registers, the row hold of analyzed frame
+                      ends with row_ok after random delays and stale in reused entries
 trigger_seq           every trig_out edge to the cycle, windows, timers, thresholds,
                       late firings, one firing per arm
 frer                  vector recovery against a C model, forwarding at every spacing,
