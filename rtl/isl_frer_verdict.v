@@ -38,7 +38,11 @@ module isl_frer_verdict (
     // Rows after the batch, one per stream, slot 5 for the command
     output reg [               6-1:0] m_wr_valid,
     output reg [  6*`ISL_FRER_AW-1:0] m_wr_handle,
-    output reg [6*`ISL_FRER_ST_W-1:0] m_wr_row
+    output reg [6*`ISL_FRER_ST_W-1:0] m_wr_row,
+
+    // The same rows at the end of V2, for the row table and stage G
+    output wire [               6-1:0] m_v2_write,
+    output wire [6*`ISL_FRER_ST_W-1:0] m_v2_row
 );
 
   localparam P = `ISL_FRER_VD_POS;
@@ -281,6 +285,9 @@ module isl_frer_verdict (
       kinds[j*`ISL_FK_W+`ISL_FK_ROGUE]        = rogue[OWN+j];
     end
   end
+
+  assign m_v2_write = own_write;
+  assign m_v2_row   = new_row;
 
   always @(posedge clk) begin
     if (!rst_n) begin

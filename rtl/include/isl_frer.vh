@@ -34,6 +34,7 @@
 `define ISL_FRER_ST_TMO       248:217
 `define ISL_FRER_ST_HIST_LSB  16
 `define ISL_FRER_ST_LAST_LSB  153
+`define ISL_FRER_ST_TMO_LSB   217
 
 // -----------------------------------------------------------------------------
 // Counter row: eight live counters, their snapshot copies, last update time
@@ -160,5 +161,29 @@
 `define ISL_FRER_CODE_READ    2'd1
 `define ISL_FRER_CODE_CLEAR   2'd2
 `define ISL_FRER_CODE_TMO     2'd3
+
+// -----------------------------------------------------------------------------
+// Row table beside the lane
+// -----------------------------------------------------------------------------
+// Lookups of a cycle: five lane arrivals, a stream table hint and a parser
+// hint of each port, then the command.
+`define ISL_FRER_LOOKUPS      14
+`define ISL_FRER_LK_HINT      5
+`define ISL_FRER_LK_CMD       13
+`define ISL_FRER_RT           32
+`define ISL_FRER_RT_AW        5
+`define ISL_FRER_ALLOC        4
+`define ISL_FRER_RDQ_AW       5
+`define ISL_FRER_HINT_HOLD    8
+`define ISL_FRER_SOURCES      5
+`define ISL_FRER_LANE_Q       32
+`define ISL_FRER_LANE_AW      5
+
+// Side array codes of a lane event
+`define ISL_FRER_SIDE_W       2
+`define ISL_FRER_SIDE_NONE    2'd0
+`define ISL_FRER_SIDE_ROW     2'd1
+`define ISL_FRER_SIDE_SKIP    2'd2
+`define ISL_FRER_SIDE_OVER    2'd3
 
 `endif
