@@ -161,8 +161,13 @@ module isl_frer_beside (
   wire [        E*STW-1:0] table_rows;
   wire [         E*AW-1:0] table_handles;
   wire [            6-1:0] v2_write;
-  wire [        6*STW-1:0] v2_row;
   reg  [         6*EW-1:0] v2_entry;
+  reg  [         6*EW-1:0] v3_entry;
+  wire [            6-1:0] wr_valid;
+  wire [         6*AW-1:0] wr_handle;
+  wire [        6*STW-1:0] wr_row;
+  wire [         6*TW-1:0] wr_tmo;
+  wire [         6*TW-1:0] wr_tmo_before;
   wire [             EW:0] table_used;
   wire [`ISL_FRER_WB_AW:0] state_wb_used;
 
@@ -185,9 +190,9 @@ module isl_frer_beside (
       .m_ready      (table_ready),
       .m_rows       (table_rows),
       .m_handles    (table_handles),
-      .s_wr_valid   (v2_write),
-      .s_wr_entry   (v2_entry),
-      .s_wr_row     (v2_row),
+      .s_wr_valid   (wr_valid),
+      .s_wr_entry   (v3_entry),
+      .s_wr_row     (wr_row),
       .m_walk       (walk),
       .m_used       (table_used),
       .m_wb_used    (state_wb_used)
@@ -221,25 +226,37 @@ module isl_frer_beside (
       .m_refs       (lane_refs)
   );
 
+  // GLOBAL_TMO of the cycle before
+  reg [TW-1:0] global_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      global_before <= `ISL_FRER_TMO_RESET;
+    end else begin
+      global_before <= global_tmo;
+    end
+  end
+
   // =========================================================================
   // Stage G
   // =========================================================================
-  wire             cmd_go = (cmd_state == CMD_WAIT) && !cmd_in_v1 && table_ready[cmd_entry];
-  wire [    S-1:0] g_valid;
-  wire [ S*CW-1:0] g_code;
-  wire [ S*EW-1:0] g_entry;
-  wire [S*STW-1:0] g_row;
-  wire [ S*TW-1:0] g_tmo;
-  wire [ S*TW-1:0] g_tmo_before;
-  wire             g_cmd_valid;
-  wire [    2-1:0] g_cmd_code;
-  wire [   AW-1:0] g_cmd_handle;
-  wire [   TW-1:0] g_cmd_arg;
-  wire [   EW-1:0] g_cmd_entry;
-  wire [  STW-1:0] g_cmd_row;
-  wire [   TW-1:0] g_cmd_tmo;
-  wire [   TW-1:0] g_cmd_tmo_before;
-  wire [   TW-1:0] g_tmo_cmd_ahead;
+  wire               cmd_go = (cmd_state == CMD_WAIT) && !cmd_in_v1 && table_ready[cmd_entry];
+  wire [      S-1:0] g_valid;
+  wire [   S*CW-1:0] g_code;
+  wire [   S*EW-1:0] g_entry;
+  wire [  S*STW-1:0] g_row;
+  wire [   S*TW-1:0] g_tmo;
+  wire [   S*TW-1:0] g_tmo_before;
+  wire               g_cmd_valid;
+  wire [      2-1:0] g_cmd_code;
+  wire [     AW-1:0] g_cmd_handle;
+  wire [     TW-1:0] g_cmd_arg;
+  wire [     EW-1:0] g_cmd_entry;
+  wire [    STW-1:0] g_cmd_row;
+  wire [     TW-1:0] g_cmd_tmo;
+  wire [     TW-1:0] g_cmd_tmo_before;
+  wire [     TW-1:0] g_tmo_cmd_ahead;
+  wire [(S+1)*6-1:0] g_forward;
 
   isl_frer_take u_take (
       .clk             (clk),
@@ -252,10 +269,13 @@ module isl_frer_beside (
       .s_cmd_arg       (cmd_arg),
       .s_cmd_entry     (cmd_entry),
       .s_rows          (table_rows),
-      .s_fw_valid      (v2_write),
-      .s_fw_entry      (v2_entry),
-      .s_fw_row        (v2_row),
+      .s_fw_valid      (wr_valid),
+      .s_fw_entry      (v3_entry),
+      .s_fw_row        (wr_row),
+      .s_v2_write      (v2_write),
+      .s_v2_entry      (v2_entry),
       .global_tmo      (global_tmo),
+      .global_before   (global_before),
       .m_valid         (g_valid),
       .m_code          (g_code),
       .m_entry         (g_entry),
@@ -270,8 +290,10 @@ module isl_frer_beside (
       .m_cmd_row       (g_cmd_row),
       .m_cmd_tmo       (g_cmd_tmo),
       .m_cmd_tmo_before(g_cmd_tmo_before),
-      .m_tmo_cmd_ahead (g_tmo_cmd_ahead)
+      .m_tmo_cmd_ahead (g_tmo_cmd_ahead),
+      .m_forward       (g_forward)
   );
+
 
   // =========================================================================
   // Stage V1 intake and room
@@ -355,15 +377,38 @@ module isl_frer_beside (
     end
   end
 
+  // Rows of the batch two ahead, from V2's row register
+  reg [(S+1)*STW-1:0] v1_row;
+  reg [(S+1)*TW-1:0] v1_tmo;
+  reg [(S+1)*TW-1:0] v1_tmo_before;
+  integer w;
+
+  always @* begin
+    v1_row        = {g_cmd_row, g_row};
+    v1_tmo        = {g_cmd_tmo, g_tmo};
+    v1_tmo_before = {g_cmd_tmo_before, g_tmo_before};
+    for (j = 0; j <= S; j = j + 1) begin
+      if (|g_forward[j*6+:6]) begin
+        v1_row[j*STW+:STW]      = {STW{1'b0}};
+        v1_tmo[j*TW+:TW]        = {TW{1'b0}};
+        v1_tmo_before[j*TW+:TW] = {TW{1'b0}};
+        for (w = 0; w < 6; w = w + 1) begin
+          if (g_forward[j*6+w]) begin
+            v1_row[j*STW+:STW]      = v1_row[j*STW+:STW] | wr_row[w*STW+:STW];
+            v1_tmo[j*TW+:TW]        = v1_tmo[j*TW+:TW] | wr_tmo[w*TW+:TW];
+            v1_tmo_before[j*TW+:TW] = v1_tmo_before[j*TW+:TW] | wr_tmo_before[w*TW+:TW];
+          end
+        end
+      end
+    end
+  end
+
   // =========================================================================
   // Stages V1 and V2
   // =========================================================================
-  wire [    S-1:0] vd_passed;
-  wire [    S-1:0] vd_reset;
-  wire [ S*LW-1:0] vd_lost;
-  wire [    6-1:0] wr_valid;
-  wire [ 6*AW-1:0] wr_handle;
-  wire [6*STW-1:0] wr_row;
+  wire [   S-1:0] vd_passed;
+  wire [   S-1:0] vd_reset;
+  wire [S*LW-1:0] vd_lost;
 
   isl_frer_verdict u_verdict (
       .clk             (clk),
@@ -372,17 +417,19 @@ module isl_frer_beside (
       .s_handle        (ev_handle),
       .s_seq           (ev_seq),
       .s_time          (ev_time),
-      .s_row           (g_row),
-      .s_tmo           (g_tmo),
-      .s_tmo_before    (g_tmo_before),
+      .s_row           (v1_row[S*STW-1:0]),
+      .s_tmo           (v1_tmo[S*TW-1:0]),
+      .s_tmo_before    (v1_tmo_before[S*TW-1:0]),
       .s_cmd_valid     (v1_cmd_valid),
       .s_cmd_code      (g_cmd_code),
       .s_cmd_handle    (g_cmd_handle),
       .s_cmd_arg       (g_cmd_arg),
-      .s_cmd_row       (g_cmd_row),
-      .s_cmd_tmo       (g_cmd_tmo),
-      .s_cmd_tmo_before(g_cmd_tmo_before),
+      .s_cmd_row       (v1_row[S*STW+:STW]),
+      .s_cmd_tmo       (v1_tmo[S*TW+:TW]),
+      .s_cmd_tmo_before(v1_tmo_before[S*TW+:TW]),
       .s_tmo_cmd_ahead (g_tmo_cmd_ahead),
+      .global_tmo      (global_tmo),
+      .global_before   (global_before),
       .m_vd_valid      (m_vd_valid),
       .m_vd_kinds      (m_vd_kinds),
       .m_passed        (vd_passed),
@@ -391,8 +438,9 @@ module isl_frer_beside (
       .m_wr_valid      (wr_valid),
       .m_wr_handle     (wr_handle),
       .m_wr_row        (wr_row),
-      .m_v2_write      (v2_write),
-      .m_v2_row        (v2_row)
+      .m_wr_tmo        (wr_tmo),
+      .m_wr_tmo_before (wr_tmo_before),
+      .m_v2_write      (v2_write)
   );
 
   // Entries of the batch in V2, to write its rows back
@@ -408,6 +456,7 @@ module isl_frer_beside (
       v2_cmd_valid <= v1_cmd_valid;
     end
     v2_entry <= {g_cmd_entry, g_entry};
+    v3_entry <= v2_entry;
   end
 
   // =========================================================================
@@ -422,6 +471,11 @@ module isl_frer_beside (
       for (j = 0; j < S; j = j + 1) begin
         if ((g_valid[j] && g_entry[j*EW+:EW] == e[EW-1:0]) ||
             (v2_valid[j] && v2_entry[j*EW+:EW] == e[EW-1:0])) begin
+          stage_pin[e] = 1'b1;
+        end
+      end
+      for (j = 0; j < 6; j = j + 1) begin
+        if (wr_valid[j] && v3_entry[j*EW+:EW] == e[EW-1:0]) begin
           stage_pin[e] = 1'b1;
         end
       end
@@ -613,8 +667,8 @@ module isl_frer_beside (
   wire unused_wr = &{
     1'b0,
     req_found[C-1:K],
-    req_entry[NR*EW-1:K*EW],
-    req_issued[NR-1:K], wr_handle, wr_valid[S-1:0], wr_row[S*STW-1:0], table_handles};
+    req_entry[C*EW-1:K*EW],
+    req_issued[NR-1:K], wr_handle, table_handles};
 
   isl_frer_csr u_csr (
       .clk                 (clk),

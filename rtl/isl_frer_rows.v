@@ -228,38 +228,14 @@ module isl_frer_rows (
   // =========================================================================
   // Read issue
   // =========================================================================
-  // The head of the queue goes first. With the queue empty, the first new
-  // read issues in its lookup cycle and the others are queued.
-  reg [NA-1:0] rank_read;
-  reg [NA-1:0] rank_direct;
-  reg          direct;
-  reg [EW-1:0] direct_entry;
-  reg [AW-1:0] direct_handle;
-
-  always @* begin
-    rank_read     = rank_served & ~rank_wb_hit;
-    rank_direct   = {NA{1'b0}};
-    direct        = 1'b0;
-    direct_entry  = {EW{1'b0}};
-    direct_handle = {AW{1'b0}};
-    if (rdq_empty) begin
-      for (k = NA - 1; k >= 0; k = k - 1) begin
-        if (rank_read[k]) begin
-          rank_direct    = {NA{1'b0}};
-          rank_direct[k] = 1'b1;
-          direct         = 1'b1;
-          direct_entry   = slot_entry[k*EW+:EW];
-          direct_handle  = rank_handle[k*AW+:AW];
-        end
-      end
-    end
-  end
-
+  // Every read is queued and issues from the head of the queue, at the
+  // earliest in the cycle after its lookup. Issuing in the lookup cycle put
+  // the whole lookup in front of the memory's address pins.
+  wire [NA-1:0] rank_read = rank_served & ~rank_wb_hit;
   wire [QW-1:0] head_index = rdq_head[QW-1:0];
-  wire          issue_queued = !rdq_empty;
-  wire          issue = issue_queued || direct;
-  wire [EW-1:0] issue_entry = issue_queued ? rdq_entry[head_index] : direct_entry;
-  wire [AW-1:0] issue_handle = issue_queued ? rdq_handle[head_index] : direct_handle;
+  wire          issue = !rdq_empty;
+  wire [EW-1:0] issue_entry = rdq_entry[head_index];
+  wire [AW-1:0] issue_handle = rdq_handle[head_index];
 
   assign m_issue_valid = issue;
   assign m_issue_entry = issue_entry;
@@ -287,7 +263,7 @@ module isl_frer_rows (
         if (miss_lead[i] && rank[i*4+:4] == k[3:0] && rank_served[k]) begin
           own_found[i]        = 1'b1;
           own_entry[i*EW+:EW] = slot_entry[k*EW+:EW];
-          own_issued[i]       = rank_wb_hit[k] || rank_direct[k];
+          own_issued[i]       = rank_wb_hit[k];
         end
       end
     end
@@ -401,7 +377,7 @@ module isl_frer_rows (
   always @* begin
     push_count = {(QW + 1) {1'b0}};
     push_at    = {NA * QW{1'b0}};
-    push_read  = rank_read & ~rank_direct;
+    push_read  = rank_read;
     for (k = 0; k < NA; k = k + 1) begin
       push_at[k*QW+:QW] = rdq_tail[QW-1:0] + push_count[QW-1:0];
       push_count = push_count + {{QW{1'b0}}, push_read[k]};
@@ -414,7 +390,7 @@ module isl_frer_rows (
       rdq_tail <= {(QW + 1) {1'b0}};
     end else begin
       rdq_tail <= rdq_tail + push_count;
-      if (issue_queued) begin
+      if (issue) begin
         rdq_head <= rdq_head + {{QW{1'b0}}, 1'b1};
       end
     end
@@ -505,7 +481,7 @@ module isl_frer_rows (
           ent_valid[slot_entry[k*EW+:EW]]     <= 1'b1;
           ent_ready[slot_entry[k*EW+:EW]]     <= rank_wb_hit[k];
           ent_dirty[slot_entry[k*EW+:EW]]     <= rank_wb_hit[k];
-          ent_issued[slot_entry[k*EW+:EW]]    <= rank_direct[k];
+          ent_issued[slot_entry[k*EW+:EW]]    <= 1'b0;
           ent_hint_time[slot_entry[k*EW+:EW]] <= 4'd0;
         end
       end

@@ -20,14 +20,18 @@ module isl_frer_take (
     input wire [`ISL_FRER_TMO_W-1:0] s_cmd_arg,
     input wire [`ISL_FRER_RT_AW-1:0] s_cmd_entry,
 
-    // Row table and the rows that V2 writes in this cycle
+    // Row table, the rows that are written into it in this cycle, and the
+    // streams of the batch in V2
     input wire [`ISL_FRER_RT*`ISL_FRER_ST_W-1:0] s_rows,
     input wire [                          6-1:0] s_fw_valid,
     input wire [          6*`ISL_FRER_RT_AW-1:0] s_fw_entry,
     input wire [           6*`ISL_FRER_ST_W-1:0] s_fw_row,
+    input wire [                          6-1:0] s_v2_write,
+    input wire [          6*`ISL_FRER_RT_AW-1:0] s_v2_entry,
 
-    // Global timeout of this cycle
+    // Global timeout of this cycle and the one before
     input wire [`ISL_FRER_TMO_W-1:0] global_tmo,
+    input wire [`ISL_FRER_TMO_W-1:0] global_before,
 
     // Stage V1
     output reg [                 `ISL_FRER_SLOTS-1:0] m_valid,
@@ -44,7 +48,10 @@ module isl_frer_take (
     output reg [                  `ISL_FRER_ST_W-1:0] m_cmd_row,
     output reg [                 `ISL_FRER_TMO_W-1:0] m_cmd_tmo,
     output reg [                 `ISL_FRER_TMO_W-1:0] m_cmd_tmo_before,
-    output reg [                 `ISL_FRER_TMO_W-1:0] m_tmo_cmd_ahead
+    output reg [                 `ISL_FRER_TMO_W-1:0] m_tmo_cmd_ahead,
+
+    // Rows that V1 takes from V2's row register instead, one-hot per slot
+    output reg [(`ISL_FRER_SLOTS+1)*6-1:0] m_forward
 );
 
   localparam S = `ISL_FRER_SLOTS;
@@ -62,9 +69,8 @@ module isl_frer_take (
   endfunction
 
   // =========================================================================
-  // Rows, from V2 when it writes the entry in this cycle
+  // Rows, from V2's row register when it writes the entry in this cycle
   // =========================================================================
-  reg [TW-1:0] global_before;
   reg [(S+1)*EW-1:0] take_entry;
   reg [(S+1)*STW-1:0] take_row;
   reg [STW-1:0] fw_row;
@@ -86,20 +92,32 @@ module isl_frer_take (
     end
   end
 
+  // The batch in V2 writes its rows one cycle after this batch's G, so V1
+  // takes them from V2's row register.
+  reg [(S+1)*6-1:0] forward;
+
+  always @* begin
+    for (j = 0; j <= S; j = j + 1) begin
+      for (w = 0; w < 6; w = w + 1) begin
+        forward[j*6+w] = s_v2_write[w] && s_v2_entry[w*EW+:EW] == take_entry[j*EW+:EW];
+      end
+    end
+  end
+
   // =========================================================================
   // Stage register
   // =========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_valid       <= {S{1'b0}};
-      m_cmd_valid   <= 1'b0;
-      global_before <= `ISL_FRER_TMO_RESET;
+      m_valid     <= {S{1'b0}};
+      m_cmd_valid <= 1'b0;
+      m_forward   <= {(S + 1) * 6{1'b0}};
     end else begin
       for (j = 0; j < S; j = j + 1) begin
         m_valid[j] <= (s_code[j*CW+:CW] == `ISL_FRER_SIDE_ROW);
       end
-      m_cmd_valid   <= s_cmd_valid;
-      global_before <= global_tmo;
+      m_cmd_valid <= s_cmd_valid;
+      m_forward   <= forward;
     end
     m_code  <= s_code;
     m_entry <= s_entry;

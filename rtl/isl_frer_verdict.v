@@ -26,6 +26,10 @@ module isl_frer_verdict (
     input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
     input wire [  `ISL_FRER_TMO_W-1:0] s_tmo_cmd_ahead,
 
+    // GLOBAL_TMO of this cycle and the one before, for the rows written
+    input wire [`ISL_FRER_TMO_W-1:0] global_tmo,
+    input wire [`ISL_FRER_TMO_W-1:0] global_before,
+
     // Verdicts and outcomes of the frames, one cycle after V2
     output reg [          5-1:0] m_vd_valid,
     output reg [5*`ISL_FK_W-1:0] m_vd_kinds,
@@ -40,9 +44,11 @@ module isl_frer_verdict (
     output reg [  6*`ISL_FRER_AW-1:0] m_wr_handle,
     output reg [6*`ISL_FRER_ST_W-1:0] m_wr_row,
 
-    // The same rows at the end of V2, for the row table and stage G
-    output wire [               6-1:0] m_v2_write,
-    output wire [6*`ISL_FRER_ST_W-1:0] m_v2_row
+    // Effective timeouts of those rows for a batch whose stage G is the
+    // cycle of V2, and the streams that V2 writes in this cycle
+    output reg  [6*`ISL_FRER_TMO_W-1:0] m_wr_tmo,
+    output reg  [6*`ISL_FRER_TMO_W-1:0] m_wr_tmo_before,
+    output wire [                6-1:0] m_v2_write
 );
 
   localparam P = `ISL_FRER_VD_POS;
@@ -287,7 +293,34 @@ module isl_frer_verdict (
   end
 
   assign m_v2_write = own_write;
-  assign m_v2_row   = new_row;
+
+  // The effective timeout of a row after the batch is chosen among the
+  // effective values of its candidates with the selects that build the row,
+  // so that no zero test follows the chain.
+  function [TW-1:0] effective;
+    input [TW-1:0] value;
+    input [TW-1:0] fallback;
+    begin
+      effective = (value != {TW{1'b0}}) ? value : fallback;
+    end
+  endfunction
+
+  reg     [OWN*TW-1:0] wr_tmo;
+  reg     [OWN*TW-1:0] wr_tmo_before;
+  reg     [    XW-1:0] select;
+  reg     [    TW-1:0] row_tmo;
+  integer              n;
+
+  always @* begin
+    for (n = 0; n < OWN; n = n + 1) begin
+      select = out_timeout[(OWN+n)*XW+:XW];
+      row_tmo = own_row[n*STW+`ISL_FRER_ST_TMO_LSB+:TW];
+      wr_tmo[n*TW+:TW] = select[2] ? effective(arg_own, global_tmo) :
+          select[1] ? effective(arg_ahead, global_tmo) : effective(row_tmo, global_tmo);
+      wr_tmo_before[n*TW+:TW] = select[2] ? effective(arg_own, global_before) :
+          select[1] ? effective(arg_ahead, global_before) : effective(row_tmo, global_before);
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -300,11 +333,13 @@ module isl_frer_verdict (
   end
 
   always @(posedge clk) begin
-    m_vd_kinds  <= kinds;
-    m_passed    <= passed[OWN+:5];
-    m_reset     <= reset[OWN+:5];
-    m_wr_handle <= own_handle;
-    m_wr_row    <= new_row;
+    m_vd_kinds      <= kinds;
+    m_passed        <= passed[OWN+:5];
+    m_reset         <= reset[OWN+:5];
+    m_wr_handle     <= own_handle;
+    m_wr_row        <= new_row;
+    m_wr_tmo        <= wr_tmo;
+    m_wr_tmo_before <= wr_tmo_before;
   end
 
   wire unused = &{
@@ -330,6 +365,7 @@ module isl_frer_verdict (
     out_origin[OWN*NB-1:0],
     out_last[OWN*NB-1:0],
     out_timeout[OWN*XW-1:0],
+    select[0],
     origin_row[OWN-1:0],
     origin_row[P-1],
     advanced[OWN-1:0],

@@ -17,4 +17,5 @@ rtl/isl_frer_csr.v
 rtl/isl_frer_beside.v
 dv/checkers/isl_frer_verdict_checker.sv
 dv/checkers/isl_frer_beside_checker.sv
+dv/checkers/isl_frer_counts_checker.sv
 dv/unit/frer_beside/tb.sv

@@ -94,6 +94,8 @@ module tb;
       .s_cmd_tmo   (s_cmd_tmo),
       .s_cmd_tmo_before(s_cmd_tmo_before),
       .s_tmo_cmd_ahead(s_tmo_cmd_ahead),
+      .global_tmo  (global_tmo),
+      .global_before(global_before),
       .m_vd_valid  (m_vd_valid),
       .m_vd_kinds  (m_vd_kinds),
       .m_passed    (m_passed),
