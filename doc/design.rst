@@ -936,17 +936,21 @@ been read. Every offset acknowledges, and an offset without a register reads 0.
 8.1 Design
 ----------
 
-This chapter is the plan for a FRER analyzer beside the event lane, which
-removes the FRER event queue from the event path. Only its verdict stages V1,
-V2, C1 and C2 (``isl_frer_verdict`` with ``isl_frer_terms``,
-``isl_frer_chain``, ``isl_frer_rowbuild`` and ``isl_frer_loss``) and its
-counter pipeline (``isl_frer_counts``, 8.6) are built, and they are tested
-alone. The row table, stage G, the lane interface and the sequencers' verdict
-join are not built. The block therefore
-still contains the FRER analyzer with its event queue, as chapter 7 and the
-specification describe it, and every figure of this chapter is a figure of
-the plan. Section 8.12 lists the planned ports and 8.13 the changes that the
-plan makes to the specification.
+This chapter describes a FRER analyzer beside the event lane, which removes the
+FRER event queue from the event path. Its verdict stages V1, V2, C1 and C2
+(``isl_frer_verdict`` with ``isl_frer_terms``, ``isl_frer_chain``,
+``isl_frer_rowbuild`` and ``isl_frer_loss``), its counter pipeline
+(``isl_frer_counts``, 8.6), the row table with the read queue, the state memory
+and its write-back buffer (``isl_frer_rows``), the side array with the row-ready
+flags (``isl_frer_lanes``), stage G (``isl_frer_take``), the registers
+(``isl_frer_csr``) and the top ``isl_frer_beside`` with the ports of 8.12 are
+built and tested as one unit (``make test-unit-frer_beside``). The top is not
+yet wired into the analysis block, and the sequencers' verdict join is not
+built. The block therefore still contains the FRER analyzer with its event
+queue, as chapter 7 describes it, and ``isl_frer_beside`` takes the name
+``isl_frer`` in the change that wires it in. Figures of this chapter that no
+make target measured are figures of the plan. Section 8.13 lists the changes
+to the specification, which already describes the new unit in chapter 20.
 
 In the plan, the event lane's output register feeds the trigger sequencers, the statistics
 unit and the latency correlator directly. ``isl_frer`` no longer lies in the
@@ -1036,10 +1040,13 @@ The hints (up to eight) and the lane arrivals of analyzed frame ends (up to
 four, each with its handle) are registered, and in the next cycle all of them
 are looked up in one step, against the table and against each other. One
 handle gets one entry, however many hints and arrivals of that cycle carry it.
-A handle that misses takes a free entry if there is one, else the least
-recently used unpinned entry, clean entries first. Every entry that a hint, an
-arrival, stage G or the command hits in that cycle counts as pinned before the
-victims are chosen. A dirty victim is taken only while the state write-back
+A handle that misses takes a free entry if there is one, else an unpinned
+entry, clean entries first and among them one not recently used. As built,
+the victims are chosen a cycle ahead, one candidate from each group of eight
+entries, and each candidate is checked again against the pins and hits of the
+lookup cycle, so at most four entries are taken in one cycle. Every entry that
+a hint, an arrival, stage G or the command hits in that cycle counts as pinned
+before the victims are chosen. A dirty victim is taken only while the state write-back
 buffer has a free place for it after the evictions of higher priority in the
 same cycle. A hint that finds no entry it may take is dropped, and an arrival
 that finds none is handled as 8.4 gives.
@@ -1048,8 +1055,10 @@ A new entry takes its row from the state write-back buffer when the buffer
 holds the handle, which removes it from the buffer, and otherwise queues a
 read. The read queue holds the entry index and the handle of every read.
 Arrival reads go first, then hint reads in port order, then the command's
-fetch. A read whose queue is empty is issued in its lookup cycle, and a read
-always goes ahead of a buffer drain. Read data reach the table two cycles
+fetch. As built, every read is queued and issues at the earliest in the cycle
+after its lookup, because a read issued in its lookup cycle put the whole
+lookup in front of the memory's address pins. A read always goes ahead of a
+buffer drain. Read data reach the table two cycles
 after issue and are written only into an entry that still holds that handle
 and waits for the read. Any other read data are discarded. A row never waits
 in the buffer while its stream is in the table, so no write can overtake a
@@ -1058,7 +1067,8 @@ read of it.
 An entry is pinned while its ready bit is clear (its read is queued or in
 flight), until eight cycles after its last hint, while a lane queue entry
 refers to it, and while a frame end or command of its stream is in stages G
-to C2. Pinned entries are never victims, so read data always find the entry
+to V2 or its row is in V2's row register. C1 and C2 use the row that G took,
+so they hold no entry. Pinned entries are never victims, so read data always find the entry
 that asked for them.
 
 8.4 Lane interface
@@ -1092,6 +1102,15 @@ condition, so the ``row_ok`` that a refilled entry's previous event left is
 never taken for the new one. An analyzed frame end therefore leaves no earlier
 than two cycles after its arrival, and its row is in the table no later than
 cycle ``d + 1``.
+
+As built, FRER registers the arrivals once more and looks them up with the
+hints of the cycle before, as the first paragraph of 8.3 gives. The ``row_ok``
+of an arrival in cycle ``b`` is then seen in ``b + 3`` at the earliest, and a
+release of that entry seen in ``b + 2`` takes its code from the arrival
+register. An analyzed frame end that arrives in ``c - 1`` therefore leaves in
+``c + 2``, one cycle later than the plan counts, and the reads of four hints
+of one cycle issue in ``r + 2`` to ``r + 5``, which leaves no cycle of slack in
+the next paragraph. No make target has measured the lane wait with the unit.
 
 The hint precedes the frame end's arrival. At LATCOMP 0 the stream table's
 response to a 64-octet frame's lookup comes in a cycle ``r`` at most 56.82 ns
@@ -1169,6 +1188,16 @@ narrow. The row build after it is one 128-bit shift. V2, together with G's
 forward mux that takes V2's rows in the same cycle, is the longest path of
 the unit and is the first to be checked in synthesis. The timeout compares of
 V1 are checked with it.
+
+As built, no output of V2's chain feeds the table or stage G in the same
+cycle. V2's rows are registered with their effective timeouts, formed with
+GLOBAL_TMO of V2's cycle and of the cycle before by the selects that build
+the rows, and are written into the table from that register one cycle later.
+A batch whose G cycle is the V2 cycle of a batch two ahead takes that batch's
+rows in V1 from the register, with a one-hot select that G forms from the
+entry indexes. A batch whose G cycle is the write cycle takes them in G from
+the same register. Both forwards start from flops, and the one in V1 puts a
+seven-way select in front of V1's terms.
 
 The timeout compares start from flops with their operands ready. Stage G
 forms the effective timeout of every slot's row (and of the command's row)
@@ -1322,6 +1351,13 @@ from V2's row after the batch. Every command then passes C1 and C2 as a count
 request behind the batch's frame ends, where CLEAR clears the counters and
 READ takes them. STATUS.DONE is set when the counter part is final.
 
+As built, the command register moves through four states: fetch, in which the
+command is looked up with the hints each cycle until it has an entry, wait,
+in which its entry is pinned until its row is ready, the cycle in V1, and run,
+until the counter pipeline reports the command done. A command whose batch is
+not admitted in V1 (8.6) returns to wait and enters V1 again. The command
+takes TIMEOUT_ARG in the cycle of its CMD write.
+
 8.8 What is in flight
 ---------------------
 
@@ -1428,8 +1464,9 @@ event, which this design does not change.
 8.12 Planned ports and memories
 -------------------------------
 
-The following table lists the ports that ``isl_frer`` will have in the plan.
-``S`` is 5, the number of event slots. The register bus, ``clk``, ``rst_n``
+The following table lists the ports of ``isl_frer_beside``, which are those
+that ``isl_frer`` will have once it is wired in. ``S`` is 5, the number of
+event slots. The register bus, ``clk``, ``rst_n``
 and ``core_time`` stay as in section 7.9, and the event and token ports of
 that section go away.
 
@@ -1478,8 +1515,8 @@ compared in every cycle and the table is read for five slots at once.
 8.13 Changes to the specification
 ---------------------------------
 
-The specification describes the block as built. The following table lists
-the sections that change when the plan is built, and how.
+Chapter 20 of the specification describes the new unit. The following table
+lists the other sections that change when it is wired in, and how.
 
 ===============  ==================================================================
 Section          Planned change
@@ -1496,9 +1533,4 @@ Section          Planned change
                  cycle is the fourth after the lane presents the event
 19.2.5, 19.2.6,  no late firing at DELAY 100 ns while LATCOMP stays at or below
 19.6.2           8.9 ns, and a notice five cycles after the lane presents the event
-20.1 to 20.4     verdicts beside the lane, row table, hints, counter pipeline
-20.5 PEAK        fields for the row table, the request queue and both write-back
-                 buffers in place of the event queue
-20.5 GLOBAL_TMO  a write applies to the analyzed frame ends that pass stage G
-                 from the cycle after the write
 ===============  ==================================================================

@@ -258,8 +258,8 @@ closed in the specification and the RTL.
 
 The following table lists the findings of the review of the changed FRER and
 event-lane plan. A test marked as not written is planned with the RTL of that
-plan whose unit is not yet built. The verdict stages are built and tested
-alone, and the rest of the plan is not built.
+plan whose unit is not yet built. The FRER unit beside the lane is built and
+tested alone, and it is not yet wired into the analysis block.
 
 .. list-table::
    :header-rows: 1
@@ -274,37 +274,37 @@ alone, and the rest of the plan is not built.
      - A frame of the batch ahead fills a hole in the row, or the base lies more than 128 beyond ``R``, and the next frame of the stream is given a LOST verdict that its counter does not count
      - serious
      - V1 masks the positions of every predecessor of the stream in the lost terms and counts the range beyond the window from ``max(o + 1, b - 127)`` for the origin ``o`` and base ``b``. C1 counts with the same conditions. The per-predecessor correction that was proposed is not needed, because a masked predecessor that did not pass carries a received number or lies outside the range
-     - ``unit/frer_verdict`` (both worked cases, in consecutive batches and one batch apart, and random batches against the model, with the lost count of every frame). The verdict stages are not yet joined to the FRER unit
+     - ``unit/frer_verdict`` (both worked cases, in consecutive batches and one batch apart, and random batches against the model, with the lost count of every frame), and ``unit/frer_beside`` with the verdict stages inside the unit
    * - FR-02
      - A hint takes over an entry whose read is still outstanding, and the late read data overwrite another stream's row, which is later written to that stream's address
      - serious
      - An entry is pinned while its read is queued or in flight. The read queue and the read data carry the entry and the handle, and data for an entry that holds another stream are discarded
-     - Not written. Planned: ``unit/frer`` with runts on new handles at four ports and a full write-back buffer
+     - ``unit/frer_beside`` (random lane traffic with hints, frame ends with no hint and commands, the checker's rule that read data go only into the entry that waits for them). Runts on new handles at four ports and a full write-back buffer are not run as directed cases
    * - FR-03
      - Four changed rows are evicted into a write-back buffer with room for two, and a changed row is lost
      - moderate
      - A changed row is evicted only while the buffer has a place for it after the other evictions of the cycle, and unchanged rows are evicted first. Otherwise the hint is dropped, and the frame end is looked up at its arrival or counted in OVERFLOW
-     - Not written. Planned: ``unit/frer`` with the buffer held full
+     - ``unit/frer_beside`` with 48 streams against 32 entries, and the checker's rule that every dirty victim gets a place. The buffer held full is not run as a directed case
    * - FR-04
      - A hint and a lane arrival of one stream in one cycle take two entries, and a frame end whose hint was dropped has no handle to look up
      - moderate
      - The lane's arrival register carries the handle, and the hints and arrivals of a cycle are looked up in one step in which one handle gets one entry
-     - Not written. Planned: ``unit/frer`` with a frame end arriving in the cycle of its own hint and a runt between frames
+     - ``unit/frer_beside`` (hints before, in and after the cycle of their frame end's arrival, frame ends with no hint, replicas on two ports in one cycle, and the checker's rule of one entry per handle). A runt between frames is not run
    * - FR-05
      - A hint chooses as its victim the entry that another hint of the same cycle hits
      - moderate
      - Every entry that a hint, an arrival, stage G or the command hits in a cycle counts as pinned before victims are chosen
-     - Not written. Planned: ``unit/frer`` with a full table of unpinned rows
+     - ``unit/frer_beside`` with 48 streams against 32 entries and the checker's rule of one entry per handle
    * - FR-06
      - A frame end that arrives during the clearing walk and leaves after it is decided on a side-array entry without a row
      - moderate
      - The side array holds a code per event (analyzed, not analyzed, skipped, overflow), and G decides from it. FRER sets ``row_ok`` for every arrival during the walk, so the lane needs no other signal
-     - Not written. Planned: ``unit/frer`` with frame ends arriving in the last cycles of the walk
+     - ``unit/frer_beside`` (frame ends arriving in the last 60 cycles of the walk after reset and after a reset in traffic, SKIPPED checked)
    * - FR-07
      - A frame end that gets no row-table entry is never released, and the lane stops
      - moderate
      - FRER sets ``row_ok`` with the code overflow, and the frame end is counted in OVERFLOW. The microarchitecture and the specification now agree
-     - Not written. Planned: ``unit/frer`` and ``unit/event_lane`` with a table full of pinned entries
+     - Not written. ``unit/frer_beside`` checks that OVERFLOW stays 0 at line rate but never fills the table with pinned entries
    * - FR-08
      - A SET_TIMEOUT in the batch ahead is not seen by the timeout compare of the next frame of its stream
      - moderate

@@ -4273,30 +4273,31 @@ event lane latency plus the notice latency of 7.2.
 -----------
 
 ``isl_frer`` runs the IEEE 802.1CB vector recovery algorithm for 4,096 streams
-on the event lane, between the lane and the trigger sequencers, on the core
-clock. It does not discard frames. It counts, for every stream, the frames and
-octets that the stream carries, the frames that a recovery function would
-pass, and the duplicates, losses, reordered frames, rogue frames and resets it
-sees. It marks each analyzed frame end with the verdict for its frame so that a
-trigger can fire on it.
+beside the event lane, on the core clock. It does not discard frames and holds
+no events. It counts, for every stream, the frames and octets that the stream
+carries, the frames that a recovery function would pass, and the duplicates,
+losses, reordered frames, rogue frames and resets it sees. It gives the trigger
+sequencers a verdict for every analyzed frame end of a lane batch, two cycles
+after the lane presents the batch, so that a trigger can fire on it.
 
-Every event that enters the unit leaves it exactly once, in the order in which
-it entered, with the FRER field (``ISL_EV_FRER``) filled in. Every frame end
-that carries a stream handle updates the counters of its stream. A frame end
-that also carries an R-TAG and a good FCS is analyzed: it runs the recovery and
-waits for its verdict. All other events pass through the same queue without a
-read. The lane's watermark token travels with the events and never leaves
-ahead of an event that entered before it.
+The unit reads the state of every stream that an analyzed frame end will need
+while the frame end still waits in the lane. Hints come from the stream table
+responses and the parser results of the four ports, and from the lane's
+arrivals. The rows are held in a row table of 32 entries. The lane holds an
+analyzed frame end until the unit reports, through a row-ready flag per lane
+queue entry, that the read of its row has issued. When the lane releases a
+batch, stage G takes the rows of its analyzed frame ends from the table, and
+stages V1 and V2 decide the verdicts and the new rows of the whole batch as
+though its frame ends were applied one by one in slot order. The new rows are
+written back into the table.
 
-Each stream has one row in a state memory and one row in a counter memory. The
-two are single-port memories of 4,096 rows, addressed by the stream handle and
-always read and written together. A frame end with a handle reads both rows,
-updates them in a six-stage pipeline and writes them back through a write-back
-buffer. Reads are issued on demand, one per cycle. Writes drain from the
-buffer into cycles in which no read is issued. Every row that the pipeline
-uses is forwarded from the youngest earlier update of the same stream,
-wherever that update is, so any sequence of frames and software commands on
-one stream is applied exactly in order.
+Each stream has one row in a state memory and one row in a counter memory.
+Both are single-port memories of 4,096 rows with their own address and
+enable. State rows move between the row table and the state memory through an
+eight-row write-back buffer. The counts of every counted frame end and the
+counter part of every command are applied later, in lane order, by the counter
+pipeline (20.4.1). Any sequence of frames and software commands on one stream
+is therefore applied exactly in order.
 
 20.2 Events
 -----------
@@ -4317,15 +4318,17 @@ only FRAMES, OCTETS and UPDATED of its stream (20.3.4). It leaves the recovery
 state unchanged and is not held for a verdict.
 
 Every other event, including header events and frame ends without a handle,
-passes without a read. Every event that is not analyzed leaves with the FRER
-field zero. The global counts in section 20.5.1 record why a frame end was not
-analyzed.
+is neither counted nor analyzed. An analyzed frame end that arrived in the lane
+during the walk (20.6.3), or that found no row-table entry (20.4.5), is not
+analyzed either and gives no count request. The global counts in section 20.5.1
+record why a frame end was not analyzed.
 
 20.2.2 Verdict
 ~~~~~~~~~~~~~~
 
-The FRER field of an analyzed frame end holds the following bits. At most one
-of DUPLICATE, OUT_OF_ORDER and ROGUE is set. LOST can be set only alone.
+The verdict of an analyzed frame end (``m_vd_kinds``, four bits per slot)
+holds the following bits. At most one of DUPLICATE, OUT_OF_ORDER and ROGUE is
+set. LOST can be set only alone.
 
 ===  ============  =====================================================
 Bit  Name          Set when
@@ -4337,29 +4340,47 @@ Bit  Name          Set when
 ===  ============  =====================================================
 
 A frame taken by take-any, or one that advances the window by exactly one with
-nothing lost, leaves with the field zero. The FRER field of every event that
-enters the unit is overwritten.
+nothing lost, has a zero verdict. ``m_vd_valid`` is set for a slot only when it
+held an analyzed frame end with a row. Every other slot has no verdict, and its
+``m_vd_kinds`` bits are 0.
 
-20.2.3 Order and watermark
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+20.2.3 Lane interface
+~~~~~~~~~~~~~~~~~~~~~
 
-Events leave in the order in which they entered, up to five in a cycle. An
-analyzed frame end holds back itself and every later event until its verdict
-is known. A frame end that is only counted holds back nothing.
+The lane reports every event that one of its five queues takes
+(``s_arr_*``: queue index, handle, and whether it is an analyzed frame end) and
+every event that it releases into a batch slot (``s_rel_*``: source and queue
+index). Both are seen one cycle after the lane registers them. A batch is
+presented on ``s_ev_*`` in the cycle after its releases are seen, with slot
+``k`` holding the event released into slot ``k``. The unit keeps one of the
+following codes for each of the 160 lane queue entries.
 
-A watermark token is kept with its position, which is the position of the next
-event to enter after it. It leaves in the first cycle in which every event
-that entered before it has left, and it is placed after that cycle's events,
-which may include events that entered after it. When several tokens can leave
-in one cycle, only the latest leaves. Up to eight tokens wait.
+============  ================================================================
+Code          Event
+============  ================================================================
+row           analyzed frame end with a row-table entry
+none          any other event outside the walk
+skipped       any event that arrived while the walk ran
+overflow      analyzed frame end that found no row-table entry
+============  ================================================================
 
-A token can replace the newest waiting token when that token does not leave in
-the same cycle. It does so when the newest token has the same position as the
-arriving one, or when eight tokens wait. The replacing token keeps its own
-time and its own position, so it still waits for every event that entered
-before it, and a token never leaves ahead of an event that entered before it.
-The replaced token never leaves. Tokens arrive in time order, so the bound that
-the replaced token gave is only made later.
+Stage G decides from the code, not from the event's fields, whether a slot is
+analyzed. A slot with the code skipped or overflow is neither analyzed nor
+counted, and is counted in SKIPPED or OVERFLOW when it is a frame end with a
+handle.
+
+``m_row_ok`` bit ``32k + i`` belongs to queue entry ``i`` of source ``k``. It is
+set for an analyzed frame end at the end of the cycle in which the read of its
+row issues, or at the end of its lookup when its row is already in the table or
+its read has already issued, and at once for the codes skipped and overflow.
+The lookup is in the cycle after the arrival is seen, so the flag is visible
+no earlier than two cycles after that. It is cleared at the end of the cycle in
+which the entry's release is seen. The lane must hold an analyzed frame end
+while its flag is clear, and must not take a flag that is older than the
+event's arrival.
+
+For a batch presented in cycle ``p``, ``m_vd_valid`` and ``m_vd_kinds`` hold the
+verdicts in cycle ``p + 2`` for one cycle. The unit never applies backpressure.
 
 20.3 Recovery
 -------------
@@ -4555,41 +4576,71 @@ Back-to-back updates to one stream need no stall.
 20.4.3 Order of requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Counted frame ends are queued in the order in which they enter, slot by slot.
-A command written to CMD is executed in the cycle before its ``rb_ack`` and
-queued after the frame ends that enter in that cycle. It is therefore applied
-after every frame end that entered up to and including that cycle, and before
-every later one. Its counter part is final when its request leaves stage C,
-and STATUS.DONE is set from the next cycle.
+Counted frame ends are applied in lane order, batch by batch and slot by slot.
+A command accepted from CMD first fetches its stream's row into the row table
+like a hint, and then enters stage V1 as a sixth slot behind the batch that V1
+holds in the first cycle after its row is ready, or alone when the lane
+presents no batch. It is applied after every frame end of that batch and of
+every batch presented before it, and before every later one. The order of a
+command and the frame ends presented between its CMD write and its entry into
+V1 is free, because it depends on when its row is ready. The counter part of a
+command is final when its request leaves stage C, and STATUS.DONE is set from
+the next cycle.
 
 20.4.4 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An analyzed frame end that enters in cycle 0 with nothing ahead of it is
-issued in cycle 1, has its verdict in stage P in cycle 4 and leaves in cycle 5.
-An event that needs no verdict and has nothing ahead of it leaves in cycle 1,
-and this includes a frame end that is only counted.
+The verdicts of a batch presented in cycle ``p`` are given in cycle ``p + 2``
+(20.2.3), at any load. Stage G runs in cycle ``p - 1``, V1 in ``p`` and V2 in
+``p + 1``, and the count requests of the batch reach the request queue in
+cycle ``p + 4``.
 
-Requests are issued one per cycle in queue order, and an event leaves no
-earlier than every analyzed frame end that entered before it. Four analyzed
-frame ends that enter in one cycle are issued in cycles 1 to 4 and leave in
-cycles 5, 6, 7 and 8. A frame end that is only counted also takes an issue
-cycle, so an analyzed frame end queued behind three of them in one cycle also
-leaves in cycle 8, while they leave in cycle 1.
-
-The worst latency at line rate is 8 cycles (20.48 ns), for any event. The
-testbench measures it with four ports of 64-octet frames (one frame end per
-port every 10.5 cycles), the four frame ends of each period entering in one
-cycle, every frame end carrying a handle, and a READ command every 37 cycles.
-The request queue then holds at most five entries and the write-back buffer
-two rows, so no issue waits for the buffer.
+A hint seen in cycle ``r`` is looked up in ``r + 1``. A read that it queues
+issues in ``r + 2`` at the earliest, and its row is in the row table from
+``r + 4``. The state memory issues one read per cycle, in queue order, and the
+reads of one lookup are queued with arrivals first, then hints in port order
+with the stream table's hint of a port ahead of its parser hint, then the
+command.
 
 Each request reads its counter row and writes it back later through the
 single-port counter memory. A run of requests to different streams therefore
 sustains one request every two cycles once the buffer is full, and one per
 cycle while rows merge in the buffer. Four ports of 64-octet frames bring 0.38
 counted frame ends per cycle. A request waiting in the queue holds back no
-event. The event queue holds 32 events.
+event.
+
+20.4.5 Row table and state memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row table holds 32 rows with their handles. It is the newest copy of the
+state of every stream it holds, and a row is looked for first in the table,
+then in the state write-back buffer, then in the state memory. The hints and
+arrivals of a cycle (up to eight hints and five arrivals) and a waiting
+command are looked up together in the next cycle, against the table and
+against each other, so that one stream gets one entry however many of them
+carry it. A stream that misses takes a new entry, at most four in a cycle, in
+the order of 20.4.4. The row comes from the write-back buffer when the buffer
+holds the stream, which removes it from the buffer, and otherwise from a read
+of the state memory. Read data are written two cycles after issue, and only
+into the entry that holds the stream and waits for them.
+
+An entry is held, and never replaced, while its row is not yet in the table,
+for eight cycles after its last hint, while a lane queue entry with the code
+row refers to it, while its stream's frame end or command is in stages G to
+V2 or its row is being written back after V2, and while a command waits for
+it. A new entry is taken among one candidate of each group of eight entries,
+chosen in the cycle before. A free entry goes first, then one whose row is
+unchanged, then a changed one, and within each of these one not used since
+the use bits were last cleared. The use bits are cleared when every valid
+entry has been used. A changed row is replaced only while the write-back
+buffer has a free place for it. A hint that gets no entry is dropped. An
+arrival that gets none has the code overflow, and a command that gets none
+tries again in the next cycle.
+
+The state write-back buffer holds eight rows, and a row never waits in the
+buffer while its stream is in the table. In a cycle with no read, the buffer
+writes one row to the state memory, and the row leaves the buffer at the end
+of that cycle.
 
 20.5 Registers
 --------------
@@ -4624,15 +4675,15 @@ Offset  Name            Type  Reset         Description
                                             k = 0 to 7
 0x084   RES_CNT_HI(k)   RO    0x00000000    counter k [63:32], at 0x084 + 8k,
                                             k = 0 to 7
-0x100   EVENTS          RO    0x00000000    events that entered
+0x100   EVENTS          RO    0x00000000    events of the lane's batches
 0x104   FRAMES          RO    0x00000000    frame ends analyzed
 0x108   UNTAGGED        RO    0x00000000    frame ends without a handle or R-TAG
 0x10C   BAD_CHECK       RO    0x00000000    frame ends with handle and R-TAG, FCS not good
 0x110   SKIPPED         RO    0x00000000    frame ends with a handle that entered
                                             during the walk
-0x114   OVERFLOW        RO    0x00000000    events dropped, and frame ends with a
-                                            handle passed without a read, for lack
-                                            of queue room
+0x114   OVERFLOW        RO    0x00000000    frame ends with a handle neither
+                                            analyzed nor counted, for lack of a
+                                            row-table entry or of request room
 0x118   PEAK            see   0x00000000    peak occupancy of [7:0] row table,
                                             [15:8] request queue, [23:16] state
                                             write-back buffer, [31:24] counter
@@ -4641,7 +4692,9 @@ Offset  Name            Type  Reset         Description
 
 The counter index ``k`` is given in 20.3.4. The RES registers hold the values
 that the last READ captured, and CLEAR and SET_TIMEOUT leave them unchanged.
-The global counts are 32 bits wide and wrap.
+The global counts are 32 bits wide and wrap. A write of GLOBAL_TMO applies to
+the analyzed frame ends that pass stage G from the cycle after the write, so
+that one frame end is never judged with two values.
 
 20.5.2 STATUS
 ~~~~~~~~~~~~~
@@ -4651,7 +4704,8 @@ The following table lists the bits of STATUS.
 ===  =========  ==========================================================
 Bit  Name       Meaning
 ===  =========  ==========================================================
-0    BUSY       a command is queued or in the pipeline
+0    BUSY       a command waits for its row, or is in the verdict stages
+                or the counter pipeline
 1    DONE       the last accepted command has completed and RES is valid
 2    REFUSED    the last CMD write with a code of 1 to 3 was refused
 3    INIT       the memories are being cleared after reset
@@ -4659,9 +4713,9 @@ Bit  Name       Meaning
 ===  =========  ==========================================================
 
 A CMD write with code 0 does nothing. A CMD write with a code of 1 to 3 is
-refused, and changes nothing but REFUSED, when BUSY or INIT is set or the
-request queue is full in that cycle. An accepted command clears REFUSED and
-DONE and sets BUSY.
+refused, and changes nothing but REFUSED, when BUSY or INIT is set in that
+cycle. An accepted command clears REFUSED and DONE and sets BUSY. The command
+takes TIMEOUT_ARG as it is in the cycle of the CMD write.
 
 20.6 Special cases
 ------------------
@@ -4669,33 +4723,41 @@ DONE and sets BUSY.
 20.6.1 Requests that meet on one stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The outcome when updates meet on one stream is fixed by the order of 5.3. A
-CLEAR queued behind a frame end of the same stream erases that frame's counts,
-and a frame end queued behind the CLEAR is taken by take-any. Replicas that
-arrive in one cycle on four ports are applied in slot order. A READ returns the
-stream as every request queued before it left it.
+The outcome when updates meet on one stream is fixed by the lane order and by
+20.4.3. A CLEAR applied behind a frame end of the same stream erases that
+frame's counts, and a frame end applied behind the CLEAR is taken by take-any.
+Replicas that the lane releases in one batch are applied in slot order, and a
+replica in the next batch sees the first one's update. A READ returns the
+stream as every frame end and command applied before it left it.
 
 20.6.2 Overload
 ~~~~~~~~~~~~~~~
 
-The event lane can deliver five events in a cycle, and the unit issues at most
-one request per cycle (20.4.4). When the events of a cycle do not fit the
-32-entry event queue, all of them are dropped and counted in OVERFLOW. A
-batch is admitted to the request queue when its counted frame ends and its
-command fit the room, which is 32 less the queued requests and the requests
-of batches admitted earlier that have not yet reached the queue. When they do
-not fit, the frame ends pass with the FRER field zero, update no stream and
-are counted in OVERFLOW, and the command waits for a later batch. Neither
-happens at the rates of four 25 Gb/s ports.
+The event lane can deliver five events in a cycle, and the counter pipeline
+issues at most one request per cycle (20.4.4). A batch is admitted in stage V1
+when the number of its valid events and its command does not exceed the room,
+which is 32 less the queued requests and the requests of batches admitted
+earlier that have not yet reached the queue. Every valid event is counted in
+that check, so that it starts from flops. When a batch is not admitted, its
+frame ends have no verdict, update no stream and, when counted, are counted in
+OVERFLOW, and its command waits for a later batch. A row-table entry is not
+found only while every candidate is held (20.4.5). Neither happens at the
+rates of four 25 Gb/s ports.
 
 20.6.3 Reset
 ~~~~~~~~~~~~
 
-A core reset empties the event queue, the request queue, the pipeline and the
-write-back buffer. Events inside are lost, and the memories are cleared again
-by the walk. GLOBAL_TMO returns to 2.000 s, the key becomes invalid and every
-global count returns to 0. A register access presented in the first cycle after
-reset is served.
+A core reset empties the row table, the side array of lane codes, the read
+queue, stages G to C, the request queue, both write-back buffers and the
+command register, and clears every row-ready flag. Updates in flight are lost,
+and the walk writes a cleared row (TAKE_ANY set, everything else zero) to every
+stream of both memories, one per cycle, for 4,096 cycles, while STATUS.INIT is
+set. During the walk, hints are ignored, every arrival gets the code skipped
+and its row-ready flag at once, and CMD writes are refused. A frame end that
+arrived during the walk is counted in SKIPPED however late it is released, and
+one that arrives after it is handled normally. GLOBAL_TMO returns to 2.000 s,
+the key becomes invalid and every global count returns to 0. A register access
+presented in the first cycle after reset is served.
 
 21 Statistics
 =============

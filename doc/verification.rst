@@ -524,6 +524,13 @@ frer_counts           counter pipeline alone against a serial model: claimed bat
                       full queue, batches beyond the room, snapshot keys in traffic
                       and at quiet points, every stream read at the end, reset in
                       mid-traffic
+frer_beside           the unit beside the lane with a lane model: arrivals, releases
+                      held on the row-ready flags, hints before, in and after the
+                      arrival cycle or none, replicas on two ports in one cycle,
+                      commands in traffic; every verdict, every row written after
+                      a batch and every count request against the sequential C
+                      model, READ results of every stream, SKIPPED for frame ends
+                      of the last cycles of the walk, a reset in traffic
 stats                 snapshot at a PTP time with five events a cycle, steps,
                       consistent 64-bit reads
 lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot
@@ -1248,7 +1255,7 @@ Octets of dropped builder markers      ``test-top-dropwire`` checks the total oc
                                        marker of the run is dropped in staging, so no builder
                                        marker that counts frames reaches the ring and is
                                        checked alone
-The changed FRER plan beyond its       not built. The verdict stages are tested alone by
-verdict stages (row table, stage G,    ``test-unit-frer_verdict`` and the counter pipeline by
-lane hold, verdict join)               ``test-unit-frer_counts``, and neither is part of the design
+The FRER unit beside the lane          built and tested alone by ``test-unit-frer_beside``, not
+                                       wired into the analysis block, so no top-level test runs
+                                       it. The sequencers' verdict join is not built
 =====================================  ==========================================================

@@ -972,6 +972,13 @@ static inline uint32_t isl_rec_left_ns(uint64_t word0)
                                              (((uint32_t)(stream) << ISL_FRER_CMD_STREAM_SHIFT) & \
                                               ISL_FRER_CMD_STREAM_MASK))
 
+/* PEAK fields, one byte each */
+#define ISL_FRER_PEAK_TABLE_SHIFT       0u
+#define ISL_FRER_PEAK_REQUEST_SHIFT     8u
+#define ISL_FRER_PEAK_STATE_WB_SHIFT    16u
+#define ISL_FRER_PEAK_COUNTER_WB_SHIFT  24u
+#define ISL_FRER_PEAK_FIELD_MASK        0xFFu
+
 /* RES_STREAM and RES_SEQ fields */
 #define ISL_FRER_RES_STREAM_MASK        0x00000FFFu
 #define ISL_FRER_RES_STREAM_SNAP        0x00010000u
