@@ -69,7 +69,8 @@ module isl_event_lane_out_checker (
     input logic [                     `ISL_EV_W-1:0] s_tin_data,
     input logic [             `ISL_EVL_SOURCES-1:0] drop_pulse,
     input logic [             `ISL_EVL_SOURCES-1:0] late_pulse,
-    input logic [                  `ISL_TIME_W-1:0] bound_time
+    input logic [                  `ISL_TIME_W-1:0] bound_time,
+    input logic [             `ISL_EVL_SOURCES-1:0] m_rel_valid
 );
 
   localparam S = `ISL_EVL_SOURCES;
@@ -143,6 +144,11 @@ module isl_event_lane_out_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
                    (m_wm_valid && wm_seen) |-> m_wm_data[`ISL_EV_TIME] >= wm_last)
   else $error("watermark token went backwards");
+
+  // Every release names the slot that the next cycle fills
+  a_release_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_ev_valid == $past(m_rel_valid))
+  else $error("lane output slots differ from the releases of the cycle before");
 
   a_token_bit :
   assert property (@(posedge clk) disable iff (!rst_n) m_wm_valid |-> m_wm_data[`ISL_EV_WM])
