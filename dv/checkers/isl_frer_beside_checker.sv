@@ -66,7 +66,7 @@ module isl_frer_rows_checker (
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rdq_tail - rdq_head) <= (1 << `ISL_FRER_RDQ_AW));
+      (`ISL_FRER_RDQ_AW + 1)'(rdq_tail - rdq_head) <= (1 << `ISL_FRER_RDQ_AW));
 
   // V2 writes only rows of entries that hold their stream
   for (genvar k = 0; k < 6; k++) begin : g_write

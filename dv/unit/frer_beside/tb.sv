@@ -122,6 +122,7 @@ module tb;
     int              sid_at;     // cycle of the stream table hint, -1 for none
     int              ph_at;      // cycle of the parser hint, -1 for none
     bit              skip;       // arrived during the walk
+    bit              overflow;   // found no row-table entry
     bit              bad_check;
   } event_t;
 
@@ -131,7 +132,9 @@ module tb;
   int              cycle;
   int              walk_end;     // first cycle whose lookup is not in the walk
   longint unsigned now_ns;
-  int              sender[64];
+  int              sender[256];
+  bit              hold;
+  bit              hint_off;
   int              handles;
   int              profile;
   int unsigned     global_now;
@@ -192,7 +195,7 @@ module tb;
     ev.arrive = cycle + lead;
     ev.sid_at = -1;
     ev.ph_at = -1;
-    if (source < P && (kind == KIND_ANALYZED || kind == KIND_COUNTED)) begin
+    if (source < P && (kind == KIND_ANALYZED || kind == KIND_COUNTED) && !hint_off) begin
       int r = $urandom_range(0, 99);
       if (r < 80) begin
         ev.sid_at = cycle + $urandom_range(0, lead - 1);
@@ -204,6 +207,7 @@ module tb;
       end
     end
     ev.skip = 0;
+    ev.overflow = 0;
     return ev;
   endfunction
 
@@ -286,6 +290,10 @@ module tb;
   int      stat_cmd_meets;
   int      expect_skipped;
   int      stat_skipped_total;
+  int      expect_overflow;
+  int      stat_overflow;
+  int      stat_overflow_total;
+  int      stat_refused;
   int      expect_analyzed;
 
   function automatic logic [STW-1:0] model_row(int handle);
@@ -338,8 +346,14 @@ module tb;
     end
     for (int j = 0; j < batch.size(); j++) begin
       event_t ev = batch[j];
-      bit counted = (ev.kind == KIND_ANALYZED || ev.kind == KIND_COUNTED) && !ev.skip && admit;
+      bit counted = (ev.kind == KIND_ANALYZED || ev.kind == KIND_COUNTED) && !ev.skip &&
+          !ev.overflow && admit;
       bit analyzed = counted && ev.kind == KIND_ANALYZED;
+      if ((ev.kind == KIND_ANALYZED || ev.kind == KIND_COUNTED) && !ev.skip &&
+          (ev.overflow || !admit)) begin
+        expect_overflow++;
+      end
+      if (!admit && ev.kind != KIND_HEADER) stat_refused++;
       e.handle[j] = ev.handle;
       e.wirelen[j] = ev.wirelen;
       e.time_ns[j] = ev.time_ns;
@@ -455,6 +469,8 @@ module tb;
   access_t     bus_now;
   logic [31:0] bus_result;
   bit          bus_done;
+  int          cmd_write_cycle;
+  int          stat_refused_cmds;
 
   // ===========================================================================
   // One cycle of the lane
@@ -495,11 +511,17 @@ module tb;
 
     // Release select of this cycle, on the row-ready flags of this cycle
     rel_next.delete();
-    released = $urandom_range(0, 9) == 0 ? 0 : S;
+    released = ($urandom_range(0, 9) == 0 || hold) ? 0 : S;
     while (events.size() > 0 && rel_next.size() < released) begin
       event_t ev = events[0];
       if (ev.index < 0 || ev.arrive > cycle - 1) break;
       if (ev.kind == KIND_ANALYZED && !ev.skip && !m_row_ok[ev.source*Q+ev.index]) break;
+      // The unit decided at the lookup whether the frame end found an entry
+      if (ev.kind == KIND_ANALYZED && !ev.skip &&
+          dut.u_lanes.side_code[ev.source*Q+ev.index] == `ISL_FRER_SIDE_OVER) begin
+        events[0].overflow = 1;
+        stat_overflow++;
+      end
       rel_next.push_back(events.pop_front());
     end
 
@@ -592,6 +614,7 @@ module tb;
       bus_busy = 1;
       bus_done = 0;
       if (bus_now.write && bus_now.offset == `ISL_FRER_REG_TMO_GLOBAL) global_next = bus_now.data;
+      if (bus_now.write && bus_now.offset == `ISL_FRER_REG_CMD) cmd_write_cycle = cycle;
     end
   endtask
 
@@ -627,10 +650,22 @@ module tb;
     cmd_arg_now = arg;
     read_expected = 0;
     bus_access(1, `ISL_FRER_REG_CMD, {4'd0, handle[11:0], 11'd0, snap[0], 2'd0, code[1:0]}, value, traffic);
+    // A command written while the walk runs is refused
+    if (cmd_write_cycle < walk_end) begin
+      bus_access(0, `ISL_FRER_REG_STATUS, 0, value, traffic);
+      expect_eq(value[`ISL_FRER_ST_REFUSED], 1, "command refused in the walk");
+      expect_eq(value[`ISL_FRER_ST_BUSY], 0, "refused command not busy");
+      stat_refused_cmds++;
+      return;
+    end
     do begin
       bus_access(0, `ISL_FRER_REG_STATUS, 0, value, traffic);
       guard++;
     end while (value[`ISL_FRER_ST_BUSY] && guard < 200);
+    if (value[`ISL_FRER_ST_BUSY]) begin
+      $display("DEBUG: cycle %0d command %0d stream %0d state %0d entry %0d ready %b room %0d", cycle,
+               code, handle, dut.cmd_state, dut.cmd_entry, dut.table_ready, dut.room);
+    end
     expect_eq(value[`ISL_FRER_ST_BUSY], 0, "command finished");
     expect_eq(value[`ISL_FRER_ST_DONE], 1, "command done");
     if (code == CODE_READ) begin
@@ -662,7 +697,11 @@ module tb;
       if (cmd_every > 0 && $urandom_range(0, cmd_every - 1) == 0) begin
         int code = $urandom_range(CODE_READ, CODE_TMO);
         int unsigned arg = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 6);
-        command(code, pick_handle(), $urandom_range(0, 1), arg, 1);
+        // Often the stream of a frame end still in the lane, so that the
+        // command meets its update
+        int h = (events.size() > 0 && $urandom_range(0, 1) == 0 &&
+                 events[events.size()-1].handle >= 100) ? events[events.size()-1].handle : pick_handle();
+        command(code, h, $urandom_range(0, 1), arg, 1);
       end else begin
         clock_cycle(1);
       end
@@ -690,6 +729,7 @@ module tb;
     global_before = global_now;
     frer_model_global_timeout(global_now);
     expect_skipped = 0;
+    expect_overflow = 0;
     @(negedge clk);
     rst_n = 1'b0;
     repeat (reset_cycles) clock_cycle(0);
@@ -713,7 +753,7 @@ module tb;
     handles = (profile == 0) ? 4 : (profile == 1) ? 24 : 48;
     rate = (profile == 2) ? 85 : 75;
     $display("INFO: profile %0d, %0d streams", profile, handles);
-    for (int h = 0; h < 64; h++) sender[h] = (h == 1) ? 16'hFFE0 : $urandom_range(0, 65535);
+    for (int h = 0; h < 256; h++) sender[h] = (h == 1) ? 16'hFFE0 : $urandom_range(0, 65535);
     now_ns = 64'd1000000;
     cycle = 0;
     rb_valid = 1'b0;
@@ -741,6 +781,22 @@ module tb;
     run(2000, 40);
     drain(40);
 
+    // The lane holds every event while frame ends of many new streams
+    // arrive with no hint, so that the table fills with held entries
+    handles = 200;
+    hold = 1;
+    hint_off = 1;
+    run(300, 0);
+    hold = 0;
+    run(300, 0);
+    hint_off = 0;
+    handles = (profile == 0) ? 4 : (profile == 1) ? 24 : 48;
+    drain(200);
+    expect_eq(events.size(), 0, "every event released after the table filled");
+    bus_access(0, `ISL_FRER_REG_OVERFLOW, 0, value, 0);
+    expect_eq(value, expect_overflow, "OVERFLOW after the table filled");
+    stat_overflow_total += expect_overflow;
+
     bus_access(0, `ISL_FRER_REG_SKIPPED, 0, value, 0);
     expect_eq(value, expect_skipped, "SKIPPED before the reset");
     stat_skipped_total += expect_skipped;
@@ -758,7 +814,8 @@ module tb;
     expect_eq(value, expect_skipped, "SKIPPED");
     stat_skipped_total += expect_skipped;
     bus_access(0, `ISL_FRER_REG_OVERFLOW, 0, value, 0);
-    expect_eq(value, 0, "OVERFLOW");
+    expect_eq(value, expect_overflow, "OVERFLOW");
+    expect_eq(expect_overflow, 0, "no overflow at line rate");
 
     $display("INFO: duplicates %0d, lost %0d, out of order %0d, rogue %0d", stat_kinds[0],
              stat_kinds[1], stat_kinds[2], stat_kinds[3]);
@@ -766,10 +823,13 @@ module tb;
              stat_lost, stat_replicas, stat_arrival_reads);
     $display("INFO: analyzed %0d, skipped %0d, count requests %0d, commands READ %0d CLEAR %0d SET_TIMEOUT %0d",
              expect_analyzed, stat_skipped_total, stat_requests, stat_cmds[1], stat_cmds[2], stat_cmds[3]);
+    $display("INFO: frame ends that found no entry %0d, events of refused batches %0d, commands refused in the walk %0d",
+             stat_overflow, stat_refused, stat_refused_cmds);
     $display("INFO: commands behind a frame end of their stream in the same batch %0d", stat_cmd_meets);
     $display("RESULT: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 10000 && stat_kinds[1] > 0 && stat_replicas > 0 && stat_skipped_total > 0 &&
-        stat_cmds[1] > 0 && stat_cmds[2] > 0 && stat_cmds[3] > 0 && stat_arrival_reads > 0 && stat_cmd_meets > 0) begin
+        stat_cmds[1] > 0 && stat_cmds[2] > 0 && stat_cmds[3] > 0 && stat_arrival_reads > 0 && stat_cmd_meets > 0 &&
+        stat_overflow > 0) begin
       $display("TEST PASSED");
     end
     $finish;
