@@ -106,23 +106,6 @@ module isl_frer_beside (
     end
   end
 
-  // Lane arrivals, looked up in the cycle after they are seen
-  reg [K-1:0] arr_valid;
-  reg [K*`ISL_FRER_LANE_AW-1:0] arr_index;
-  reg [K-1:0] arr_row;
-  reg [K*AW-1:0] arr_handle;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      arr_valid <= {K{1'b0}};
-    end else begin
-      arr_valid <= s_arr_valid;
-    end
-    arr_index  <= s_arr_index;
-    arr_row    <= s_arr_row;
-    arr_handle <= s_arr_handle;
-  end
-
   // =========================================================================
   // Command register
   // =========================================================================
@@ -171,8 +154,8 @@ module isl_frer_beside (
   wire [             EW:0] table_used;
   wire [`ISL_FRER_WB_AW:0] state_wb_used;
 
-  assign req_valid  = {cmd_state == CMD_FETCH, hint_valid, arr_valid & arr_row & {K{!walk}}};
-  assign req_handle = {cmd_handle, hint_handle, arr_handle};
+  assign req_valid  = {cmd_state == CMD_FETCH, hint_valid, s_arr_valid & s_arr_row & {K{!walk}}};
+  assign req_handle = {cmd_handle, hint_handle, s_arr_handle};
   assign req_hint   = {1'b0, {2 * P{1'b1}}, {K{1'b0}}};
 
   isl_frer_rows u_rows (
@@ -209,9 +192,9 @@ module isl_frer_beside (
       .clk          (clk),
       .rst_n        (rst_n),
       .walk         (walk),
-      .s_arr_valid  (arr_valid),
-      .s_arr_index  (arr_index),
-      .s_arr_row    (arr_row),
+      .s_arr_valid  (s_arr_valid),
+      .s_arr_index  (s_arr_index),
+      .s_arr_row    (s_arr_row),
       .s_arr_found  (req_found[K-1:0]),
       .s_arr_entry  (req_entry[K*EW-1:0]),
       .s_arr_issued (req_issued[K-1:0]),

@@ -88,13 +88,6 @@ module isl_frer_lanes (
         m_rel_code[j*CW+:CW] = side_code[rel_at];
       end
 
-      // An event released in the cycle after its arrival is looked up here
-      for (k = 0; k < K; k = k + 1) begin
-        if (s_rel_valid[j] && s_arr_valid[k] && rel_at == {k[2:0], s_arr_index[k*QA+:QA]}) begin
-          m_rel_code[j*CW+:CW]  = arr_code[k*CW+:CW];
-          m_rel_entry[j*EW+:EW] = s_arr_entry[k*EW+:EW];
-        end
-      end
     end
   end
 

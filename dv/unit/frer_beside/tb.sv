@@ -541,12 +541,12 @@ module tb;
       s_arr_row[k] = (waiting[k][0].kind == KIND_ANALYZED);
       s_arr_handle[k*AW+:AW] = (waiting[k][0].kind == KIND_ANALYZED ||
                                 waiting[k][0].kind == KIND_COUNTED) ? waiting[k][0].handle[AW-1:0] : '0;
-      // The lookup runs in the next cycle
+      // The unit looks the arrival up in this cycle
       for (int i = 0; i < events.size(); i++) begin
         if (events[i].source == k && events[i].time_ns == waiting[k][0].time_ns) begin
           events[i].index = free;
           events[i].arrive = cycle;
-          events[i].skip = (cycle + 1 < walk_end);
+          events[i].skip = (cycle < walk_end);
           if (events[i].skip) stat_skipped++;
           if (events[i].kind == KIND_ANALYZED && events[i].sid_at < 0 && events[i].ph_at < 0) begin
             stat_arrival_reads++;
