@@ -3630,8 +3630,12 @@ the header parser, the gate mirror and the preemption tracker, and turns them
 into events. An event names one instant, the time of the octet that decided it,
 and the decisions made there. Four trigger inputs give events of their own.
 The event lane orders the events of the four ports and the trigger inputs by
-time and hands them, with a watermark token, to the FRER stage and the trigger
-sequencers.
+time and hands them, with a watermark token, to the trigger sequencers, the
+statistics unit and the latency correlator in the same cycle. FRER (section
+20) lies beside the lane. It prefetches the rows of analyzed frame ends while
+they wait in the lane, holds them there until the reads of their rows have
+issued, and gives the sequencers a verdict for every analyzed frame end two
+cycles after the lane presents it.
 
 18.2 Event Builder
 ------------------
@@ -3818,8 +3822,10 @@ flight.
 18.4.5 Output interface
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The following table lists the lane's output, which the FRER stage takes and
-gives out unchanged in form. The interface has no backpressure.
+The following table lists the lane's output, which the trigger sequencers,
+the statistics unit, the latency correlator and FRER take in the same cycle.
+The interface has no backpressure. ``ISL_EV_FRER`` is 0 in every lane event,
+because the verdicts reach the sequencers on a bus of their own (section 19).
 
 =================  ======  ==================================================
 Signal             Width   Description
@@ -3945,15 +3951,18 @@ No record at or after a trigger's time may reach the capture packer ahead of
 its TRIGGER marker. A record of time ``t`` is presented no earlier than the
 cycle whose ``core_time`` is ``t + D_rec + 12.8`` ns (the five-cycle delay of
 the record lane). A trigger decided on an event of time ``t`` reaches the
-packer no later than ``t + L_evt + LATCOMP + 2.56 x (10 + F + W)`` ns, with
-one cycle for the notice and LATCOMP the largest of the four ports. A late
-event adds no time, because its raised time lies at or above the bound. The
-rule holds when
+packer no later than ``t + L_evt + LATCOMP + 2.56 x (13 + W)`` ns, where
+LATCOMP is the largest of the four ports and ``W`` the lane wait in cycles.
+The 13 cycles are the quantization of ``c`` (one), the lane output (three),
+the sequencers up to the first cycle of the notice (six) and the wait of a
+notice behind the notices of other sequencers (three). This holds for every
+event class, FRER verdicts included. A late event adds no time, because its
+raised time lies at or above the bound. The rule holds when
 
-``LATCOMP <= D_rec - L_evt - 12.8 - 2.56 x (F + W - 2)`` ns.
+``LATCOMP <= D_rec + 12.8 - L_evt - 2.56 x (13 + W)`` ns.
 
 ``D_rec`` is 192 ns, so the marker order holds while LATCOMP stays at or below
-93 ns for ``F`` up to 8 and ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
+100.9 ns for ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
 wait to every record, 245 octets per port at the worst record rate of
 30.6 Gb/s, which the 32 KiB record buffer absorbs.
 
@@ -4815,8 +4824,8 @@ every port and traffic class, and of the record path, with a snapshot copy of
 each counter taken at a programmed PTP time. It runs on the core clock and
 serves the register window 0x08000-0x08FFF.
 
-Counters change in two ways. End events from the event lane, after the FRER
-stage, carry a time and update the port and class counters. The 32-bit
+Counters change in two ways. End events from the event lane carry a time and
+update the port and class counters. The 32-bit
 wrapping counters of the record builders, the packer, the record lane and the
 event lane carry no time. The unit takes their values every cycle and adds
 the change from the previous cycle, which extends them to 64 bits.
@@ -5084,8 +5093,8 @@ that first cycle are not counted, and counting starts with the second cycle.
 =====================
 
 The latency correlator measures the latency of a device under test between the
-two ports of a tap pair. It observes the event lane after the FRER stage and
-never changes, delays or removes an event. A frame end from the ingress port of
+two ports of a tap pair. It observes the event lane's output and never
+changes, delays or removes an event. A frame end from the ingress port of
 a pair inserts the frame's key and first-octet time into a table. A frame end
 from the egress port looks the key up, and a hit gives the latency, which is the
 egress first-octet time minus the ingress first-octet time, both in monotonic

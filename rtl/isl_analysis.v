@@ -72,8 +72,6 @@ module isl_analysis (
     output wire [           31:0] post_count
 );
 
-  localparam TW = `ISL_TIME_W;
-
   // =========================================================================
   // Trigger inputs and event lane
   // =========================================================================
@@ -95,13 +93,6 @@ module isl_analysis (
   wire [`ISL_EVL_SOURCES*`ISL_EVL_SRC_W-1:0] lane_rel_source;
   wire [   `ISL_EVL_SOURCES*`ISL_EVL_AW-1:0] lane_rel_index;
   wire [`ISL_EVL_SOURCES*`ISL_EVL_DEPTH-1:0] lane_row_ok;
-
-  // The FRER unit in the event path reads its rows itself, so every lane
-  // entry has its row and the hints and lane registers go unused.
-  assign lane_row_ok = {(`ISL_EVL_SOURCES * `ISL_EVL_DEPTH) {1'b1}};
-  wire unused_row_side = &{1'b0, sid_valid, sid_hit, sid_handle, ph_valid, ph_data, lane_arr_valid,
-                           lane_arr_index, lane_arr_row, lane_arr_handle, lane_rel_valid,
-                           lane_rel_source, lane_rel_index};
 
   isl_trig_in u_trig_in (
       .clk        (clk),
@@ -146,37 +137,47 @@ module isl_analysis (
   );
 
   // =========================================================================
-  // FRER analyzer
+  // FRER analyzer beside the lane
   // =========================================================================
-  wire [          `ISL_FRER_SLOTS-1:0] frer_ev_valid;
-  wire [`ISL_FRER_SLOTS*`ISL_EV_W-1:0] frer_ev_data;
-  wire                                 frer_wm_valid;
-  wire [                       TW-1:0] frer_wm_time;
-  wire                                 frer_rb_ack;
-  wire [          `ISL_REG_DATA_W-1:0] frer_rb_rdata;
-  wire                                 snap_valid;
-  wire [                `ISL_NS_W-1:0] snap_key;
+  // FRER prefetches rows from the hints, holds analyzed frame ends in the lane
+  // through row_ok, and gives the verdicts of a batch two cycles after the
+  // lane presents it, which the sequencers join in their match stage.
+  wire [  `ISL_FRER_SLOTS-1:0] frer_vd_valid;
+  wire [`ISL_FRER_SLOTS*4-1:0] frer_vd_kinds;
+  wire                         frer_rb_ack;
+  wire [  `ISL_REG_DATA_W-1:0] frer_rb_rdata;
+  wire                         snap_valid;
+  wire [        `ISL_NS_W-1:0] snap_key;
 
-  isl_frer u_frer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .core_time (core_time),
-      .rb_valid  (rb_valid_frer),
-      .rb_write  (rb_write),
-      .rb_addr   (rb_addr),
-      .rb_wdata  (rb_wdata),
-      .rb_ack    (frer_rb_ack),
-      .rb_rdata  (frer_rb_rdata),
-      .s_ev_valid(lane_ev_valid),
-      .s_ev_data (lane_ev_data),
-      .s_wm_valid(lane_wm_valid),
-      .s_wm_time (lane_wm_data[`ISL_EV_TIME]),
-      .m_ev_valid(frer_ev_valid),
-      .m_ev_data (frer_ev_data),
-      .m_wm_valid(frer_wm_valid),
-      .m_wm_time (frer_wm_time),
-      .snap_valid(snap_valid),
-      .snap_key  (snap_key)
+  isl_frer_beside u_frer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .core_time   (core_time),
+      .rb_valid    (rb_valid_frer),
+      .rb_write    (rb_write),
+      .rb_addr     (rb_addr),
+      .rb_wdata    (rb_wdata),
+      .rb_ack      (frer_rb_ack),
+      .rb_rdata    (frer_rb_rdata),
+      .s_sid_valid (sid_valid),
+      .s_sid_hit   (sid_hit),
+      .s_sid_handle(sid_handle),
+      .s_ph_valid  (ph_valid),
+      .s_ph_data   (ph_data),
+      .s_arr_valid (lane_arr_valid),
+      .s_arr_index (lane_arr_index),
+      .s_arr_row   (lane_arr_row),
+      .s_arr_handle(lane_arr_handle),
+      .s_rel_valid (lane_rel_valid),
+      .s_rel_source(lane_rel_source),
+      .s_rel_index (lane_rel_index),
+      .m_row_ok    (lane_row_ok),
+      .s_ev_valid  (lane_ev_valid),
+      .s_ev_data   (lane_ev_data),
+      .m_vd_valid  (frer_vd_valid),
+      .m_vd_kinds  (frer_vd_kinds),
+      .snap_valid  (snap_valid),
+      .snap_key    (snap_key)
   );
 
   // =========================================================================
@@ -195,10 +196,10 @@ module isl_analysis (
       .rb_wdata        (rb_wdata),
       .rb_ack          (stats_rb_ack),
       .rb_rdata        (stats_rb_rdata),
-      .s_ev_valid      (frer_ev_valid),
-      .s_ev_data       (frer_ev_data),
-      .s_wm_valid      (frer_wm_valid),
-      .s_wm_time       (frer_wm_time),
+      .s_ev_valid      (lane_ev_valid),
+      .s_ev_data       (lane_ev_data),
+      .s_wm_valid      (lane_wm_valid),
+      .s_wm_time       (lane_wm_data[`ISL_EV_TIME]),
       .rec_release_time(rec_release_time),
       .bld_counters    (bld_counters),
       .pk_counters     (pk_counters),
@@ -228,10 +229,10 @@ module isl_analysis (
       .rb_wdata      (rb_wdata),
       .rb_ack        (corr_rb_ack),
       .rb_rdata      (corr_rb_rdata),
-      .s_ev_valid    (frer_ev_valid),
-      .s_ev_data     (frer_ev_data),
-      .s_wm_valid    (frer_wm_valid),
-      .s_wm_time     (frer_wm_time),
+      .s_ev_valid    (lane_ev_valid),
+      .s_ev_data     (lane_ev_data),
+      .s_wm_valid    (lane_wm_valid),
+      .s_wm_time     (lane_wm_data[`ISL_EV_TIME]),
       .cfg_role      (cfg_role),
       .cfg_pair      (cfg_pair),
       .cfg_pair_valid(cfg_pair_valid),
@@ -244,38 +245,12 @@ module isl_analysis (
   // =========================================================================
   // Trigger sequencers
   // =========================================================================
-  wire trig_rb_ack;
+  wire                       trig_rb_ack;
   wire [`ISL_REG_DATA_W-1:0] trig_rb_rdata;
 
   // The trigger-input rise flags are counted in the lane's registers, and
   // the watermark token carries only its time.
-  wire unused_tin = &{1'b0, tin_rise, lane_wm_data[`ISL_EVC_W-1:`ISL_TIME_W]};
-
-  // FRER verdicts beside the batch. The FRER stage still carries them in its
-  // events, so they are given two cycles later, where a verdict register
-  // beside the lane will give them.
-  reg [`ISL_TRG_SLOTS-1:0] vd_valid_d1_reg;
-  reg [`ISL_TRG_SLOTS-1:0] vd_valid_d2_reg;
-  reg [`ISL_TRG_SLOTS*4-1:0] vd_kinds_d1_reg;
-  reg [`ISL_TRG_SLOTS*4-1:0] vd_kinds_d2_reg;
-  integer vd_slot;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      vd_valid_d1_reg <= {`ISL_TRG_SLOTS{1'b0}};
-      vd_valid_d2_reg <= {`ISL_TRG_SLOTS{1'b0}};
-    end else begin
-      vd_valid_d1_reg <= frer_ev_valid;
-      vd_valid_d2_reg <= vd_valid_d1_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (vd_slot = 0; vd_slot < `ISL_TRG_SLOTS; vd_slot = vd_slot + 1) begin
-      vd_kinds_d1_reg[vd_slot*4+:4] <= frer_ev_data[vd_slot*`ISL_EV_W+`ISL_EV_CMP_LSB+`ISL_TRG_FRER_LSB+:4];
-    end
-    vd_kinds_d2_reg <= vd_kinds_d1_reg;
-  end
+  wire                       unused_tin = &{1'b0, tin_rise, lane_wm_data[`ISL_EVC_W-1:`ISL_TIME_W]};
 
   isl_trigger_seq u_trigger_seq (
       .clk              (clk),
@@ -289,12 +264,12 @@ module isl_analysis (
       .rb_wdata         (rb_wdata),
       .rb_ack           (trig_rb_ack),
       .rb_rdata         (trig_rb_rdata),
-      .s_ev_valid       (frer_ev_valid),
-      .s_ev_data        (frer_ev_data),
-      .s_wm_valid       (frer_wm_valid),
-      .s_wm_time        (frer_wm_time),
-      .s_vd_valid       (vd_valid_d2_reg),
-      .s_vd_kinds       (vd_kinds_d2_reg),
+      .s_ev_valid       (lane_ev_valid),
+      .s_ev_data        (lane_ev_data),
+      .s_wm_valid       (lane_wm_valid),
+      .s_wm_time        (lane_wm_data[`ISL_EV_TIME]),
+      .s_vd_valid       (frer_vd_valid),
+      .s_vd_kinds       (frer_vd_kinds),
       .trig_out         (trig_out),
       .m_fire_valid     (fire_valid),
       .m_fire_seq       (fire_seq),

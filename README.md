@@ -29,14 +29,17 @@ through an AXI4-Lite slave.
  pps <-> isl_time_base +  +----------------+     |  record lane       |
                             | wide, in order      +--------------------+
  trig_in -> isl_trig_in --->+                            |
-                            v                            v
-                      +----------+   notices   +--------------------+
-                      | isl_frer |------------>| isl_capture_packer |
-                      +----------+     ^       |  staging, markers  |
-                        |   |   |      |       +--------------------+
-                        |   |   +-> isl_trigger_seq --> trig_out      |
-                        |   +-----> isl_stats                         v
-                        +---------> isl_lat_corr          isl_dma --> m_axi_*
+                            |                            v
+ hints     +----------+     |                  +--------------------+
+ --------->| isl_frer |<----+ batches,         | isl_capture_packer |
+           |          |---->| row_ok           |  staging, markers  |
+           +----------+     |                  +--------------------+
+             | verdicts     +--> isl_stats        ^           |
+             v              |                     | notices   v
+           isl_trigger_seq <+                     |   isl_dma --> m_axi_*
+             |   |          +--> isl_lat_corr     |
+             |   +--------------------------------+
+             +--> trig_out
 
  s_axil_* <--> isl_regs (shadowed configuration, unit register windows)
 ```
