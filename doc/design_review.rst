@@ -314,7 +314,7 @@ tested alone, and it is not yet wired into the analysis block.
      - The fourth port's read has no cycle to spare, so one arrival read or command read holds a frame end, and five due events then give a wait of two cycles (93.6 ns)
      - moderate
      - Hints are also taken from the stream table's response, a cycle ahead of the parser result. A read issues in its lookup cycle, arrival reads go first and the command's read last, and a read never waits for the write-back buffer. One cycle is to spare
-     - Not measured. The lane wait must be measured again with the hold, in ``trig/latency`` and ``make test-anl-frer-trig``
+     - ``make test-anl-frer-trig`` with FRER beside the lane and the lane's hold measures the worst FRER decision at 90.95 ns with the frame ends of four ports bunched, which is the decision of an event with no wait. ``trig/latency`` is not yet run again with the hold
    * - FR-10
      - The marker-order limit of 111 ns does not follow from the cycles counted, so a record at a LATCOMP of 104 to 111 ns can pass its TRIGGER marker
      - moderate

@@ -181,8 +181,8 @@ measured each.
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
 | Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 88.5 ns | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 87.0 ns | `make test-trig-tin` |
-| Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | up to 106.3 ns, over the 100 ns default delay | `make test-anl-frer-trig` |
-| Trigger outputs against event time plus delay, comparator and FRER stages | every comparator edge in its exact core cycle; FRER firings at 100 ns up to 3.9 ns late | `make test-trig-ontime` |
+| Trigger decision for FRER verdicts, four ports' frame ends bunched | at most 90.95 ns (LAT_MAX 91 ns), below the 100 ns default delay | `make test-anl-frer-trig` |
+| Trigger outputs against event time plus delay, 80 edges at four delays | every edge in its exact core cycle | `make test-trig-ontime` |
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
@@ -239,19 +239,12 @@ which gives each side of its ports half of the period.
 - Below about 25 ppm of port clock offset the servo cannot observe a static
   sub-cycle phase within 100 us, so two ports can disagree by up to 1.11 ns,
   over the 1.0 ns target (`test-top-timing-sweep`).
-- An event held in the FRER stage behind bunched analyzed frame ends of four
-  ports is decided up to 106 ns after its deciding octet, so a FRER trigger
-  with the 100 ns default delay fires late and is counted late
-  (`test-anl-frer-trig`, and the FRER firings of `test-trig-ontime`,
-  `test-trig-step-gate` and `test-anl-reset-port`). Every other event class
-  is decided within 88.5 ns.
-  The microarchitecture gives a FRER analyzer beside the event lane that
-  removes this wait. Only its verdict stages and its counter pipeline are
-  built, and they are tested alone (`test-unit-frer_verdict`,
-  `test-unit-frer_verdict_global`, `test-unit-frer_counts`) but are not yet
-  part of the block. Synthesized alone, outside the make targets,
-  they meet 2,560 ps by 6 ps in the estimate, with the latest path in V2, to
-  which stage G's forward mux is still to be added.
+- The FRER analyzer with its event queue (`isl_frer`) is no longer part of
+  the block, which has the FRER analyzer beside the lane in its place
+  (`isl_frer_beside`). Its files stay in the file list and its unit test
+  (`test-unit-frer`) still runs, because top-level checkers and the FRER cover
+  points of `make coverage` bind to its modules, so those cover points are no
+  longer reached in the block.
 - An mPacket whose `/S/` is in the seventh receive word after a port reset
   ends is neither recorded nor counted, while the same mPacket in the first
   word after the reset is received (`test-anl-reset-port-word7`).
