@@ -324,7 +324,7 @@ tested alone, and it is not yet wired into the analysis block.
      - A lane queue entry released and refilled in one cycle lets the new frame end leave on its predecessor's ``row_ok``
      - moderate
      - The lane keeps an age bit per queue entry and holds an analyzed frame end in the cycle after its arrival. FRER's set for the arrival wins over the clear for the release
-     - ``unit/event_lane`` leaves the old ``row_ok`` set in half of the released entries until the next arrival there and checks that no analyzed frame end leaves in the cycle after its arrival or before its ``row_ok``. A full queue takes no event in its release cycle, so an entry is refilled one cycle later at the earliest. A full queue refilled in the next cycle is not written as a directed case
+     - ``unit/event_lane`` leaves the old ``row_ok`` set in half of the released entries until the next arrival there and checks that no analyzed frame end leaves in the cycle after its arrival or before its ``row_ok``. A full queue takes no event in its release cycle, so an entry is refilled one cycle later at the earliest, which the full-queue rounds of the same test do behind a held frame end
    * - FR-12
      - The request-queue room check at V2 ignores the requests in C1 and C2, so 38 requests can land in 32 places
      - minor

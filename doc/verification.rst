@@ -508,7 +508,8 @@ event_builder         event times, kinds and payload, mid-frame decisions
 trig_in               edges on the four inputs against the stated resolution
 event_lane            order, two releases per source, late events, tokens, LATCOMP,
                       arrival and release registers, the row hold of analyzed frame
-                      ends with row_ok after random delays and stale in reused entries
+                      ends with row_ok after random delays and stale in reused entries,
+                      a full queue behind a held frame end refilled in the next cycle
 trigger_seq           every trig_out edge to the cycle, windows, timers, thresholds,
                       late firings, one firing per arm
 frer                  vector recovery against a C model, forwarding at every spacing,

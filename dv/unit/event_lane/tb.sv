@@ -53,9 +53,11 @@ module tb;
   localparam int PH_LATE = 4;
   localparam int PH_LATCOMP = 5;
   localparam int PH_HOLD = 6;
-  localparam int PH_DRAIN = 7;
-  localparam int PH_REGS = 8;
-  localparam int PHASES = 9;
+  localparam int PH_FULL = 7;
+  localparam int PH_DRAIN = 8;
+  localparam int PH_REGS = 9;
+  localparam int PHASES = 10;
+  localparam int FULL_PORT = 1;
   localparam int PHASE_CYCLES = 12000;
 
   // =========================================================================
@@ -208,6 +210,15 @@ module tb;
   int   young_held;
   int   stale_at_arrival;
   int   row_percent;
+
+  // Full-queue rounds on one port: a held frame end, the queue filled behind
+  // it, and a frame end written into the entry released the cycle before
+  int   full_state;
+  int   full_occupancy;
+  int   full_head_id;
+  int   full_rounds;
+  int   full_refills;
+  bit   full_released  [DEPTH];
 
   // Analyzed frame end, section 20.2.1 of the specification
   function automatic bit need_row_of(int src, logic [EW-1:0] data);
@@ -465,7 +476,7 @@ module tb;
         end
       end
       if (hold_floor > expected[id].due) wait_cycles = cycle - hold_floor;
-      if (wait_cycles > ((phase == PH_HOLD) ? HOLD_WAIT_MAX : WAIT_MAX) && cycle > lowered_at + 200)
+      if (wait_cycles > ((phase == PH_HOLD || phase == PH_FULL) ? HOLD_WAIT_MAX : WAIT_MAX) && cycle > lowered_at + 200)
         error($sformatf("event %0d waited %0d cycles", id, wait_cycles));
       if (phase == PH_ISOLATED && wait_cycles != 0) error("isolated event not released on time");
       if (wait_cycles >= 0 && wait_cycles < 16) wait_hist[wait_cycles]++;
@@ -522,7 +533,9 @@ module tb;
         expected[id].index   = index;
         set_at[k][index]     = -1;
         clear_at[k][index]   = cycle + 1;
-        if (expected[id].need_row) begin
+        if (id == full_head_id) begin
+          expected[id].row_cycle = 1 << 30;
+        end else if (expected[id].need_row) begin
           if (row_ok_bit[k][index]) stale_at_arrival++;
           delay                  = row_delay();
           set_at[k][index]       = cycle + 1 + delay;
@@ -535,6 +548,7 @@ module tb;
     end
 
     gap = 1'b0;
+    foreach (full_released[e]) full_released[e] = 1'b0;
     for (int j = 0; j < S; j++) begin
       rel_pending[j] = m_rel_valid[j];
       if (!m_rel_valid[j]) begin
@@ -550,7 +564,12 @@ module tb;
       end
       rel_id[j] = entry_id[src][index];
       entry_id[src][index] = -1;
-      if ($urandom % 2 == 0) clear_at[src][index] = cycle + 1;
+      if (phase == PH_FULL && src == FULL_PORT && full_head_id >= 0) begin
+        full_occupancy--;
+        full_released[index] = 1'b1;
+      end else if ($urandom % 2 == 0) begin
+        clear_at[src][index] = cycle + 1;
+      end
     end
 
     // row_ok seen in this cycle, a set winning over a clear
@@ -617,6 +636,11 @@ module tb;
     young_held       = 0;
     stale_at_arrival = 0;
     row_percent      = 15;
+    full_state       = 0;
+    full_occupancy   = 0;
+    full_head_id     = -1;
+    full_rounds      = 0;
+    full_refills     = 0;
     foreach (latcomp_set[i]) latcomp_set[i] = 32'd0;
     cfg_latcomp    = '0;
     reorders       = 0;
@@ -761,6 +785,48 @@ module tb;
         next_id++;
       end
 
+      // full-queue rounds on one port, the others quiet
+      if (phase == PH_FULL && phase_cycle > 300 && !s_ev_valid[FULL_PORT] &&
+          pend[FULL_PORT].size() == 0) begin
+        bit send;
+        send = 1'b0;
+        ev   = '0;
+        case (full_state)
+          0: if (full_occupancy == 0) begin
+            mark_row(ev, 100);
+            full_head_id = next_id;
+            send         = 1'b1;
+            full_state   = 1;
+          end
+          1: if (full_occupancy < DEPTH) begin
+            send = 1'b1;
+          end else begin
+            set_at[FULL_PORT][expected[full_head_id].index] = cycle + 1;
+            expected[full_head_id].row_cycle = cycle + 1;
+            full_state = 2;
+          end
+          2: if (full_occupancy < DEPTH) begin
+            mark_row(ev, 100);
+            if (full_released[next_index[FULL_PORT]]) full_refills++;
+            send       = 1'b1;
+            full_state = 3;
+            full_rounds++;
+          end
+          default: if (full_occupancy == 0) full_state = 0;
+        endcase
+        if (send) begin
+          ev[`ISL_EV_TIME]                = ct_hist[cycle-1] - 80'd30 * NS;
+          ev[`ISL_EV_PORT]                = 2'(FULL_PORT);
+          ev[`ISL_EV_PH][151:120]         = 32'(next_id);
+          ev[`ISL_EV_PH][`ISL_PH_HANDLE]  = 12'($urandom);
+          s_ev_valid[FULL_PORT]           = 1'b1;
+          s_ev_data[FULL_PORT*EW+:EW]     = ev;
+          register_event(next_id, FULL_PORT, ev, cycle);
+          full_occupancy++;
+          next_id++;
+        end
+      end
+
       // late and future events on port 3 while it is otherwise quiet
       if (phase == PH_LATE && phase_cycle % 97 == 50 && pend[3].size() == 0) begin
         r  = bound_of(cycle);
@@ -782,7 +848,8 @@ module tb;
 
       // trigger inputs, stamped three cycles back
       s_tin_valid = 1'b0;
-      if (phase != PH_ISOLATED && phase != PH_DRAIN && phase != PH_REGS && ($urandom % 20 == 0)) begin
+      if (phase != PH_ISOLATED && phase != PH_FULL && phase != PH_DRAIN && phase != PH_REGS &&
+          ($urandom % 20 == 0)) begin
         ev                   = '0;
         ev[`ISL_EV_TIME]     = ct_hist[cycle-3];
         ev[`ISL_EV_TIN]      = 4'($urandom % 15 + 1);
@@ -857,6 +924,9 @@ module tb;
     if (row_held < 200) error($sformatf("only %0d frame ends held by their row_ok", row_held));
     if (young_held < 20) error($sformatf("only %0d frame ends held in the cycle after arrival", young_held));
     if (stale_at_arrival < 20) error($sformatf("only %0d arrivals saw a stale row_ok", stale_at_arrival));
+    $display("MEASURE full-queue rounds %0d, frame ends written into the entry released the cycle before %0d",
+             full_rounds, full_refills);
+    if (full_refills < 20) error($sformatf("only %0d full queues refilled in the next cycle", full_refills));
     $display("MEASURE events raised to their source's previous time: %0d", reorders);
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
