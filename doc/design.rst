@@ -944,8 +944,8 @@ FRER event queue from the event path. Its verdict stages V1, V2, C1 and C2
 and its write-back buffer (``isl_frer_rows``), the side array with the row-ready
 flags (``isl_frer_lanes``), stage G (``isl_frer_take``), the registers
 (``isl_frer_csr``) and the top ``isl_frer_beside`` with the ports of 8.12 are
-built and tested as one unit (``make test-unit-frer_beside``). The top is not
-yet wired into the analysis block, and the sequencers' verdict join is not
+built and tested as one unit (``make test-unit-frer_beside``). They are in the
+design's file list, but the top is not yet wired into the analysis block, and the sequencers' verdict join is not
 built. The block therefore still contains the FRER analyzer with its event
 queue, as chapter 7 describes it, and ``isl_frer_beside`` takes the name
 ``isl_frer`` in the change that wires it in. Figures of this chapter that no
@@ -1103,14 +1103,13 @@ never taken for the new one. An analyzed frame end therefore leaves no earlier
 than two cycles after its arrival, and its row is in the table no later than
 cycle ``d + 1``.
 
-As built, FRER registers the arrivals once more and looks them up with the
-hints of the cycle before, as the first paragraph of 8.3 gives. The ``row_ok``
-of an arrival in cycle ``b`` is then seen in ``b + 3`` at the earliest, and a
-release of that entry seen in ``b + 2`` takes its code from the arrival
-register. An analyzed frame end that arrives in ``c - 1`` therefore leaves in
-``c + 2``, one cycle later than the plan counts, and the reads of four hints
-of one cycle issue in ``r + 2`` to ``r + 5``, which leaves no cycle of slack in
-the next paragraph. No make target has measured the lane wait with the unit.
+As built, FRER looks an arrival up in the cycle in which it sees it, together
+with the hints registered in the cycle before, so the ``row_ok`` of an
+arrival in cycle ``b`` is seen in ``b + 2`` at the earliest. Because a read
+issues at the earliest in the cycle after its lookup (8.3), the reads of four
+hints of one cycle issue in ``r + 2`` to ``r + 5``, which leaves no cycle of
+slack in the next paragraph, and an arrival read ahead of them costs a cycle
+of lane wait. No make target has measured the lane wait with the unit.
 
 The hint precedes the frame end's arrival. At LATCOMP 0 the stream table's
 response to a 64-octet frame's lookup comes in a cycle ``r`` at most 56.82 ns
@@ -1198,6 +1197,20 @@ rows in V1 from the register, with a one-hot select that G forms from the
 entry indexes. A batch whose G cycle is the write cycle takes them in G from
 the same register. Both forwards start from flops, and the one in V1 puts a
 seven-way select in front of V1's terms.
+
+``make synth-unit UNIT=isl_frer_beside`` (slow corner, half of the period on
+each side of the ports) gives 388,327 cells and 43,680 flops with 96 macros,
+and the estimate misses 2,560 ps by 808 ps. Its latest path runs from
+``s_arr_handle``, which that constraint times half a period late, through the
+lookup into the victim candidates. In the design the lane's registers drive
+the arrival, release and batch ports. A diagnostic run outside the make
+targets, with those ports and the hint ports timed as flop outputs, missed the
+period by 335 ps (108 ps in an earlier run of a nearly equal netlist). Its
+latest path runs from V1's terms through V2's chain and row build into V2's
+row register inside ``isl_frer_verdict``, and the next from the release index
+through the side array and the row table into G's effective timeouts
+(152 ps short). V2 therefore still needs a shorter chain or row build, and G
+a timeout that does not follow the row select.
 
 The timeout compares start from flops with their operands ready. Stage G
 forms the effective timeout of every slot's row (and of the command's row)

@@ -304,7 +304,7 @@ tested alone, and it is not yet wired into the analysis block.
      - A frame end that gets no row-table entry is never released, and the lane stops
      - moderate
      - FRER sets ``row_ok`` with the code overflow, and the frame end is counted in OVERFLOW. The microarchitecture and the specification now agree
-     - Not written. ``unit/frer_beside`` checks that OVERFLOW stays 0 at line rate but never fills the table with pinned entries
+     - ``unit/frer_beside`` (a lane that holds every event while frame ends of 200 new streams arrive with no hint: frame ends with the code overflow are released, OVERFLOW counts them and the lane drains). ``unit/event_lane`` with a table full of pinned entries is not run
    * - FR-08
      - A SET_TIMEOUT in the batch ahead is not seen by the timeout compare of the next frame of its stream
      - moderate

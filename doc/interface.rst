@@ -4373,8 +4373,8 @@ handle.
 set for an analyzed frame end at the end of the cycle in which the read of its
 row issues, or at the end of its lookup when its row is already in the table or
 its read has already issued, and at once for the codes skipped and overflow.
-The lookup is in the cycle after the arrival is seen, so the flag is visible
-no earlier than two cycles after that. It is cleared at the end of the cycle in
+The lookup is in the cycle in which the arrival is seen, so the flag is
+visible in the next cycle at the earliest. It is cleared at the end of the cycle in
 which the entry's release is seen. The lane must hold an analyzed frame end
 while its flag is clear, and must not take a flag that is older than the
 event's arrival.
@@ -4614,10 +4614,10 @@ event.
 
 The row table holds 32 rows with their handles. It is the newest copy of the
 state of every stream it holds, and a row is looked for first in the table,
-then in the state write-back buffer, then in the state memory. The hints and
-arrivals of a cycle (up to eight hints and five arrivals) and a waiting
-command are looked up together in the next cycle, against the table and
-against each other, so that one stream gets one entry however many of them
+then in the state write-back buffer, then in the state memory. The hints of a
+cycle (up to eight) are registered and looked up in the next cycle together
+with the arrivals seen in that cycle (up to five) and a waiting command,
+against the table and against each other, so that one stream gets one entry however many of them
 carry it. A stream that misses takes a new entry, at most four in a cycle, in
 the order of 20.4.4. The row comes from the write-back buffer when the buffer
 holds the stream, which removes it from the buffer, and otherwise from a read

@@ -530,7 +530,9 @@ frer_beside           the unit beside the lane with a lane model: arrivals, rele
                       commands in traffic; every verdict, every row written after
                       a batch and every count request against the sequential C
                       model, READ results of every stream, SKIPPED for frame ends
-                      of the last cycles of the walk, a reset in traffic
+                      of the last cycles of the walk and CMD refused there, a
+                      lane that holds every event while the table fills with
+                      held entries (OVERFLOW, no stall), a reset in traffic
 stats                 snapshot at a PTP time with five events a cycle, steps,
                       consistent 64-bit reads
 lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot

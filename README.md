@@ -243,12 +243,17 @@ which gives each side of its ports half of the period.
   `test-trig-step-gate` and `test-anl-reset-port`). Every other event class
   is decided within 88.5 ns.
   The microarchitecture gives a FRER analyzer beside the event lane that
-  removes this wait. Only its verdict stages and its counter pipeline are
-  built, and they are tested alone (`test-unit-frer_verdict`,
-  `test-unit-frer_verdict_global`, `test-unit-frer_counts`) but are not yet
-  part of the block. Synthesized alone, outside the make targets,
-  they meet 2,560 ps by 6 ps in the estimate, with the latest path in V2, to
-  which stage G's forward mux is still to be added.
+  removes this wait. It is built (`isl_frer_beside`, with its counter
+  pipeline `isl_frer_counts`) and tested alone (`test-unit-frer_beside`,
+  `test-unit-frer_verdict`, `test-unit-frer_verdict_global`,
+  `test-unit-frer_counts`), but it is not yet wired into the block, which
+  still runs the FRER analyzer with its event queue. Synthesized alone
+  (`make synth-unit UNIT=isl_frer_beside`), it misses 2,560 ps by 808 ps in
+  the estimate, with the latest path from the lane's arrival port, which that
+  target times half a period late, into the row table's lookup. With the
+  lane's ports timed as flop outputs, in a diagnostic run outside the make
+  targets, it misses by 335 ps in V2's chain and row build, and by 152 ps in
+  stage G's timeout select.
 - An mPacket whose `/S/` is in the seventh receive word after a port reset
   ends is neither recorded nor counted, while the same mPacket in the first
   word after the reset is received (`test-anl-reset-port-word7`).
