@@ -74,8 +74,8 @@ module isl_frer_beside (
   // =========================================================================
   // Hints
   // =========================================================================
-  reg     [   2*P-1:0] hint_valid;
-  reg     [2*P*AW-1:0] hint_handle;
+  reg     [   2*P-1:0] hint_valid_reg;
+  reg     [2*P*AW-1:0] hint_handle_reg;
   wire    [     P-1:0] ph_hint;
   wire    [  P*AW-1:0] ph_handle;
   integer              p;
@@ -93,16 +93,16 @@ module isl_frer_beside (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      hint_valid <= {2 * P{1'b0}};
+      hint_valid_reg <= {2 * P{1'b0}};
     end else begin
       for (p = 0; p < P; p = p + 1) begin
-        hint_valid[2*p]   <= s_sid_valid[p] && s_sid_hit[p] && !walk;
-        hint_valid[2*p+1] <= ph_hint[p] && !walk;
+        hint_valid_reg[2*p]   <= s_sid_valid[p] && s_sid_hit[p] && !walk;
+        hint_valid_reg[2*p+1] <= ph_hint[p] && !walk;
       end
     end
     for (p = 0; p < P; p = p + 1) begin
-      hint_handle[2*p*AW+:AW]     <= s_sid_handle[p*AW+:AW];
-      hint_handle[(2*p+1)*AW+:AW] <= ph_handle[p*AW+:AW];
+      hint_handle_reg[2*p*AW+:AW]     <= s_sid_handle[p*AW+:AW];
+      hint_handle_reg[(2*p+1)*AW+:AW] <= ph_handle[p*AW+:AW];
     end
   end
 
@@ -114,13 +114,13 @@ module isl_frer_beside (
   localparam [1:0] CMD_WAIT = 2'd2;
   localparam [1:0] CMD_RUN = 2'd3;
 
-  reg  [            2-1:0] cmd_state;
-  reg                      cmd_in_v1;
-  reg  [            2-1:0] cmd_code;
-  reg  [           AW-1:0] cmd_handle;
-  reg  [           TW-1:0] cmd_arg;
-  reg                      cmd_snap;
-  reg  [           EW-1:0] cmd_entry;
+  reg  [            2-1:0] cmd_state_reg;
+  reg                      cmd_in_v1_reg;
+  reg  [            2-1:0] cmd_code_reg;
+  reg  [           AW-1:0] cmd_handle_reg;
+  reg  [           TW-1:0] cmd_arg_reg;
+  reg                      cmd_snap_reg;
+  reg  [           EW-1:0] cmd_entry_reg;
   wire                     cmd_accept;
   wire [            2-1:0] accept_code;
   wire [           AW-1:0] accept_handle;
@@ -143,9 +143,10 @@ module isl_frer_beside (
   wire [            E-1:0] table_ready;
   wire [        E*STW-1:0] table_rows;
   wire [         E*AW-1:0] table_handles;
+  wire [            E-1:0] table_tmo_zero;
   wire [            6-1:0] v2_write;
-  reg  [         6*EW-1:0] v2_entry;
-  reg  [         6*EW-1:0] v3_entry;
+  reg  [         6*EW-1:0] v2_entry_reg;
+  reg  [         6*EW-1:0] v3_entry_reg;
   wire [            6-1:0] wr_valid;
   wire [         6*AW-1:0] wr_handle;
   wire [        6*STW-1:0] wr_row;
@@ -154,9 +155,11 @@ module isl_frer_beside (
   wire [             EW:0] table_used;
   wire [`ISL_FRER_WB_AW:0] state_wb_used;
 
-  assign req_valid  = {cmd_state == CMD_FETCH, hint_valid, s_arr_valid & s_arr_row & {K{!walk}}};
-  assign req_handle = {cmd_handle, hint_handle, s_arr_handle};
-  assign req_hint   = {1'b0, {2 * P{1'b1}}, {K{1'b0}}};
+  assign req_valid = {
+    cmd_state_reg == CMD_FETCH, hint_valid_reg, s_arr_valid & s_arr_row & {K{!walk}}
+  };
+  assign req_handle = {cmd_handle_reg, hint_handle_reg, s_arr_handle};
+  assign req_hint = {1'b0, {2 * P{1'b1}}, {K{1'b0}}};
 
   isl_frer_rows u_rows (
       .clk          (clk),
@@ -173,8 +176,9 @@ module isl_frer_beside (
       .m_ready      (table_ready),
       .m_rows       (table_rows),
       .m_handles    (table_handles),
+      .m_tmo_zero   (table_tmo_zero),
       .s_wr_valid   (wr_valid),
-      .s_wr_entry   (v3_entry),
+      .s_wr_entry   (v3_entry_reg),
       .s_wr_row     (wr_row),
       .m_walk       (walk),
       .m_used       (table_used),
@@ -210,35 +214,35 @@ module isl_frer_beside (
   );
 
   // GLOBAL_TMO of the cycle before
-  reg [TW-1:0] global_before;
+  reg [TW-1:0] global_before_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      global_before <= `ISL_FRER_TMO_RESET;
+      global_before_reg <= `ISL_FRER_TMO_RESET;
     end else begin
-      global_before <= global_tmo;
+      global_before_reg <= global_tmo;
     end
   end
 
   // =========================================================================
   // Stage G
   // =========================================================================
-  wire               cmd_go = (cmd_state == CMD_WAIT) && !cmd_in_v1 && table_ready[cmd_entry];
-  wire [      S-1:0] g_valid;
-  wire [   S*CW-1:0] g_code;
-  wire [   S*EW-1:0] g_entry;
-  wire [  S*STW-1:0] g_row;
-  wire [   S*TW-1:0] g_tmo;
-  wire [   S*TW-1:0] g_tmo_before;
-  wire               g_cmd_valid;
-  wire [      2-1:0] g_cmd_code;
-  wire [     AW-1:0] g_cmd_handle;
-  wire [     TW-1:0] g_cmd_arg;
-  wire [     EW-1:0] g_cmd_entry;
-  wire [    STW-1:0] g_cmd_row;
-  wire [     TW-1:0] g_cmd_tmo;
-  wire [     TW-1:0] g_cmd_tmo_before;
-  wire [     TW-1:0] g_tmo_cmd_ahead;
+  wire cmd_go = (cmd_state_reg == CMD_WAIT) && !cmd_in_v1_reg && table_ready[cmd_entry_reg];
+  wire [S-1:0] g_valid;
+  wire [S*CW-1:0] g_code;
+  wire [S*EW-1:0] g_entry;
+  wire [S*STW-1:0] g_row;
+  wire [S*TW-1:0] g_tmo;
+  wire [S*TW-1:0] g_tmo_before;
+  wire g_cmd_valid;
+  wire [2-1:0] g_cmd_code;
+  wire [AW-1:0] g_cmd_handle;
+  wire [TW-1:0] g_cmd_arg;
+  wire [EW-1:0] g_cmd_entry;
+  wire [STW-1:0] g_cmd_row;
+  wire [TW-1:0] g_cmd_tmo;
+  wire [TW-1:0] g_cmd_tmo_before;
+  wire [TW-1:0] g_tmo_cmd_ahead;
   wire [(S+1)*6-1:0] g_forward;
 
   isl_frer_take u_take (
@@ -247,18 +251,19 @@ module isl_frer_beside (
       .s_code          (rel_code),
       .s_entry         (rel_entry),
       .s_cmd_valid     (cmd_go),
-      .s_cmd_code      (cmd_code),
-      .s_cmd_handle    (cmd_handle),
-      .s_cmd_arg       (cmd_arg),
-      .s_cmd_entry     (cmd_entry),
+      .s_cmd_code      (cmd_code_reg),
+      .s_cmd_handle    (cmd_handle_reg),
+      .s_cmd_arg       (cmd_arg_reg),
+      .s_cmd_entry     (cmd_entry_reg),
       .s_rows          (table_rows),
+      .s_tmo_zero      (table_tmo_zero),
       .s_fw_valid      (wr_valid),
-      .s_fw_entry      (v3_entry),
+      .s_fw_entry      (v3_entry_reg),
       .s_fw_row        (wr_row),
       .s_v2_write      (v2_write),
-      .s_v2_entry      (v2_entry),
+      .s_v2_entry      (v2_entry_reg),
       .global_tmo      (global_tmo),
-      .global_before   (global_before),
+      .global_before   (global_before_reg),
       .m_valid         (g_valid),
       .m_code          (g_code),
       .m_entry         (g_entry),
@@ -412,7 +417,7 @@ module isl_frer_beside (
       .s_cmd_tmo_before(v1_tmo_before[S*TW+:TW]),
       .s_tmo_cmd_ahead (g_tmo_cmd_ahead),
       .global_tmo      (global_tmo),
-      .global_before   (global_before),
+      .global_before   (global_before_reg),
       .m_vd_valid      (m_vd_valid),
       .m_vd_kinds      (m_vd_kinds),
       .m_passed        (vd_passed),
@@ -427,19 +432,19 @@ module isl_frer_beside (
   );
 
   // Entries of the batch in V2, to write its rows back
-  reg [S-1:0] v2_valid;
-  reg         v2_cmd_valid;
+  reg [S-1:0] v2_valid_reg;
+  reg         v2_cmd_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      v2_valid     <= {S{1'b0}};
-      v2_cmd_valid <= 1'b0;
+      v2_valid_reg     <= {S{1'b0}};
+      v2_cmd_valid_reg <= 1'b0;
     end else begin
-      v2_valid     <= v1_valid;
-      v2_cmd_valid <= v1_cmd_valid;
+      v2_valid_reg     <= v1_valid;
+      v2_cmd_valid_reg <= v1_cmd_valid;
     end
-    v2_entry <= {g_cmd_entry, g_entry};
-    v3_entry <= v2_entry;
+    v2_entry_reg <= {g_cmd_entry, g_entry};
+    v3_entry_reg <= v2_entry_reg;
   end
 
   // =========================================================================
@@ -453,18 +458,18 @@ module isl_frer_beside (
     for (e = 0; e < E; e = e + 1) begin
       for (j = 0; j < S; j = j + 1) begin
         if ((g_valid[j] && g_entry[j*EW+:EW] == e[EW-1:0]) ||
-            (v2_valid[j] && v2_entry[j*EW+:EW] == e[EW-1:0])) begin
+            (v2_valid_reg[j] && v2_entry_reg[j*EW+:EW] == e[EW-1:0])) begin
           stage_pin[e] = 1'b1;
         end
       end
       for (j = 0; j < 6; j = j + 1) begin
-        if (wr_valid[j] && v3_entry[j*EW+:EW] == e[EW-1:0]) begin
+        if (wr_valid[j] && v3_entry_reg[j*EW+:EW] == e[EW-1:0]) begin
           stage_pin[e] = 1'b1;
         end
       end
       if ((g_cmd_valid && g_cmd_entry == e[EW-1:0]) ||
-          (v2_cmd_valid && v2_entry[S*EW+:EW] == e[EW-1:0]) ||
-          (cmd_state == CMD_WAIT && cmd_entry == e[EW-1:0])) begin
+          (v2_cmd_valid_reg && v2_entry_reg[S*EW+:EW] == e[EW-1:0]) ||
+          (cmd_state_reg == CMD_WAIT && cmd_entry_reg == e[EW-1:0])) begin
         stage_pin[e] = 1'b1;
       end
     end
@@ -477,11 +482,11 @@ module isl_frer_beside (
   // =========================================================================
   // The fields of each admitted slot follow the batch to C2, where the lost
   // counts are known.
-  reg     [    S-1:0] c_count     [0:3];
-  reg     [    S-1:0] c_analyzed  [0:3];
-  reg     [S*CQW-1:0] c_data      [0:3];
-  reg                 c_cmd       [0:3];
-  reg     [  CQW-1:0] c_cmd_data  [0:3];
+  reg     [    S-1:0] c_count_reg   [0:3];
+  reg     [    S-1:0] c_analyzed_reg[0:3];
+  reg     [S*CQW-1:0] c_data_reg    [0:3];
+  reg                 c_cmd_reg     [0:3];
+  reg     [  CQW-1:0] c_cmd_data_reg[0:3];
   reg     [  CQW-1:0] v1_cmd_data;
   reg     [S*CQW-1:0] outcome;
   reg     [6*CQW-1:0] rq_data;
@@ -491,7 +496,7 @@ module isl_frer_beside (
     v1_cmd_data                      = {CQW{1'b0}};
     v1_cmd_data[`ISL_FRER_CQ_OP]     = g_cmd_code;
     v1_cmd_data[`ISL_FRER_CQ_HANDLE] = g_cmd_handle;
-    v1_cmd_data[`ISL_FRER_CQ_SNAP]   = cmd_snap;
+    v1_cmd_data[`ISL_FRER_CQ_SNAP]   = cmd_snap_reg;
   end
 
   function [CQW-1:0] with_lost;
@@ -505,47 +510,47 @@ module isl_frer_beside (
 
   // Verdict outcomes join two cycles after V1, lost counts four
   always @* begin
-    outcome = c_data[1];
+    outcome = c_data_reg[1];
     for (j = 0; j < S; j = j + 1) begin
-      outcome[j*CQW+`ISL_FRER_CQ_PASSED] = vd_passed[j] && c_analyzed[1][j];
+      outcome[j*CQW+`ISL_FRER_CQ_PASSED] = vd_passed[j] && c_analyzed_reg[1][j];
       outcome[j*CQW+`ISL_FRER_CQ_DUP] =
-          m_vd_kinds[j*`ISL_FK_W+`ISL_FK_DUPLICATE] && c_analyzed[1][j];
+          m_vd_kinds[j*`ISL_FK_W+`ISL_FK_DUPLICATE] && c_analyzed_reg[1][j];
       outcome[j*CQW+`ISL_FRER_CQ_OOO] =
-          m_vd_kinds[j*`ISL_FK_W+`ISL_FK_OUT_OF_ORDER] && c_analyzed[1][j];
-      outcome[j*CQW+`ISL_FRER_CQ_ROGUE] = m_vd_kinds[j*`ISL_FK_W+`ISL_FK_ROGUE] && c_analyzed[1][j];
-      outcome[j*CQW+`ISL_FRER_CQ_RESET] = vd_reset[j] && c_analyzed[1][j];
+          m_vd_kinds[j*`ISL_FK_W+`ISL_FK_OUT_OF_ORDER] && c_analyzed_reg[1][j];
+      outcome[j*CQW+`ISL_FRER_CQ_ROGUE] = m_vd_kinds[j*`ISL_FK_W+`ISL_FK_ROGUE] && c_analyzed_reg[1][j];
+      outcome[j*CQW+`ISL_FRER_CQ_RESET] = vd_reset[j] && c_analyzed_reg[1][j];
     end
-    rq_data = {c_cmd_data[3], c_data[3]};
+    rq_data = {c_cmd_data_reg[3], c_data_reg[3]};
     for (j = 0; j < S; j = j + 1) begin
-      rq_data[j*CQW+:CQW] =
-          with_lost(c_data[3][j*CQW+:CQW], c_analyzed[3][j] ? vd_lost[j*LW+:LW] : {LW{1'b0}});
+      rq_data[j*CQW+:CQW] = with_lost(c_data_reg[3][j*CQW+:CQW],
+                                      c_analyzed_reg[3][j] ? vd_lost[j*LW+:LW] : {LW{1'b0}});
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (d = 0; d < 4; d = d + 1) begin
-        c_count[d] <= {S{1'b0}};
-        c_cmd[d]   <= 1'b0;
+        c_count_reg[d] <= {S{1'b0}};
+        c_cmd_reg[d]   <= 1'b0;
       end
     end else begin
-      c_count[0] <= v1_count;
-      c_cmd[0]   <= v1_cmd_valid;
+      c_count_reg[0] <= v1_count;
+      c_cmd_reg[0]   <= v1_cmd_valid;
       for (d = 1; d < 4; d = d + 1) begin
-        c_count[d] <= c_count[d-1];
-        c_cmd[d]   <= c_cmd[d-1];
+        c_count_reg[d] <= c_count_reg[d-1];
+        c_cmd_reg[d]   <= c_cmd_reg[d-1];
       end
     end
-    c_analyzed[0] <= v1_valid;
-    c_data[0]     <= v1_data;
-    c_cmd_data[0] <= v1_cmd_data;
+    c_analyzed_reg[0] <= v1_valid;
+    c_data_reg[0]     <= v1_data;
+    c_cmd_data_reg[0] <= v1_cmd_data;
     for (d = 1; d < 4; d = d + 1) begin
-      c_analyzed[d] <= c_analyzed[d-1];
-      c_cmd_data[d] <= c_cmd_data[d-1];
+      c_analyzed_reg[d] <= c_analyzed_reg[d-1];
+      c_cmd_data_reg[d] <= c_cmd_data_reg[d-1];
     end
-    c_data[1] <= c_data[0];
-    c_data[2] <= outcome;
-    c_data[3] <= c_data[2];
+    c_data_reg[1] <= c_data_reg[0];
+    c_data_reg[2] <= outcome;
+    c_data_reg[3] <= c_data_reg[2];
   end
 
   // =========================================================================
@@ -564,7 +569,7 @@ module isl_frer_beside (
   isl_frer_counts u_counts (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_rq_valid     ({c_cmd[3], c_count[3]}),
+      .s_rq_valid     ({c_cmd_reg[3], c_count_reg[3]}),
       .s_rq_data      (rq_data),
       .s_claim        (claim),
       .m_room         (room),
@@ -584,49 +589,49 @@ module isl_frer_beside (
   // =========================================================================
   // Command sequence
   // =========================================================================
-  reg [STW-1:0] res_state;
+  reg [STW-1:0] res_state_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cmd_state <= CMD_IDLE;
-      cmd_in_v1 <= 1'b0;
+      cmd_state_reg <= CMD_IDLE;
+      cmd_in_v1_reg <= 1'b0;
     end else begin
-      cmd_in_v1 <= cmd_go;
-      case (cmd_state)
+      cmd_in_v1_reg <= cmd_go;
+      case (cmd_state_reg)
         CMD_IDLE: begin
           if (cmd_accept) begin
-            cmd_state <= CMD_FETCH;
+            cmd_state_reg <= CMD_FETCH;
           end
         end
         CMD_FETCH: begin
           if (req_found[C]) begin
-            cmd_state <= CMD_WAIT;
+            cmd_state_reg <= CMD_WAIT;
           end
         end
         CMD_WAIT: begin
-          if (cmd_in_v1 && admit) begin
-            cmd_state <= CMD_RUN;
+          if (cmd_in_v1_reg && admit) begin
+            cmd_state_reg <= CMD_RUN;
           end
         end
         default: begin
           if (cnt_done) begin
-            cmd_state <= CMD_IDLE;
+            cmd_state_reg <= CMD_IDLE;
           end
         end
       endcase
     end
     if (cmd_accept) begin
-      cmd_code   <= accept_code;
-      cmd_handle <= accept_handle;
-      cmd_snap   <= accept_snap;
-      cmd_arg    <= timeout_arg;
+      cmd_code_reg   <= accept_code;
+      cmd_handle_reg <= accept_handle;
+      cmd_snap_reg   <= accept_snap;
+      cmd_arg_reg    <= timeout_arg;
     end
-    if (cmd_state == CMD_FETCH) begin
-      cmd_entry <= req_entry[C*EW+:EW];
+    if (cmd_state_reg == CMD_FETCH) begin
+      cmd_entry_reg <= req_entry[C*EW+:EW];
     end
     // READ takes the state after its own batch from V2's row register
     if (wr_valid[S]) begin
-      res_state <= wr_row[S*STW+:STW];
+      res_state_reg <= wr_row[S*STW+:STW];
     end
   end
 
@@ -666,10 +671,10 @@ module isl_frer_beside (
       .cmd_code            (accept_code),
       .cmd_handle          (accept_handle),
       .cmd_snap            (accept_snap),
-      .cmd_idle            (cmd_state == CMD_IDLE),
+      .cmd_idle            (cmd_state_reg == CMD_IDLE),
       .res_done            (cnt_done),
-      .res_handle          (cmd_handle),
-      .res_state           (res_state),
+      .res_handle          (cmd_handle_reg),
+      .res_state           (res_state_reg),
       .res_read            (cnt_read),
       .res_updated         (cnt_updated),
       .res_view            (cnt_counters),

@@ -48,9 +48,9 @@ module isl_frer_lanes (
   // =========================================================================
   // Sized for every source code, so that a read never passes the end
   localparam NP = 8 * Q;
-  reg [  NP-1:0] side_valid;
-  reg [  CW-1:0] side_code  [0:NP-1];
-  reg [  EW-1:0] side_entry [0:NP-1];
+  reg [  NP-1:0] side_valid_reg;
+  reg [  CW-1:0] side_code_reg  [0:NP-1];
+  reg [  EW-1:0] side_entry_reg [0:NP-1];
 
   reg [K*CW-1:0] arr_code;
   reg [  NP-1:0] rel_hit;
@@ -83,9 +83,9 @@ module isl_frer_lanes (
     for (j = 0; j < S; j = j + 1) begin
       rel_at = {s_rel_source[j*3+:3], s_rel_index[j*QA+:QA]};
       m_rel_code[j*CW+:CW] = `ISL_FRER_SIDE_NONE;
-      m_rel_entry[j*EW+:EW] = side_entry[rel_at];
-      if (s_rel_valid[j] && side_valid[rel_at]) begin
-        m_rel_code[j*CW+:CW] = side_code[rel_at];
+      m_rel_entry[j*EW+:EW] = side_entry_reg[rel_at];
+      if (s_rel_valid[j] && side_valid_reg[rel_at]) begin
+        m_rel_code[j*CW+:CW] = side_code_reg[rel_at];
       end
 
     end
@@ -93,15 +93,15 @@ module isl_frer_lanes (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      side_valid <= {NP{1'b0}};
-      m_row_ok   <= {N{1'b0}};
+      side_valid_reg <= {NP{1'b0}};
+      m_row_ok <= {N{1'b0}};
     end else begin
       for (n = 0; n < N; n = n + 1) begin
         if (rel_hit[n]) begin
-          side_valid[n] <= 1'b0;
-          m_row_ok[n]   <= 1'b0;
-        end else if (side_valid[n] && side_code[n] == `ISL_FRER_SIDE_ROW && s_issue_valid &&
-                     side_entry[n] == s_issue_entry) begin
+          side_valid_reg[n] <= 1'b0;
+          m_row_ok[n] <= 1'b0;
+        end else if (side_valid_reg[n] && side_code_reg[n] == `ISL_FRER_SIDE_ROW && s_issue_valid &&
+                     side_entry_reg[n] == s_issue_entry) begin
           m_row_ok[n] <= 1'b1;
         end
       end
@@ -109,7 +109,7 @@ module isl_frer_lanes (
       // An arrival wins over a release of the same entry
       for (k = 0; k < K; k = k + 1) begin
         if (s_arr_valid[k]) begin
-          side_valid[{k[2:0], s_arr_index[k*QA+:QA]}] <= 1'b1;
+          side_valid_reg[{k[2:0], s_arr_index[k*QA+:QA]}] <= 1'b1;
           m_row_ok[{
             k[2:0], s_arr_index[k*QA+:QA]
           }] <= s_arr_row[k] && (walk || !s_arr_found[k] || s_arr_issued[k]);
@@ -118,8 +118,8 @@ module isl_frer_lanes (
     end
     for (k = 0; k < K; k = k + 1) begin
       if (s_arr_valid[k]) begin
-        side_code[{k[2:0], s_arr_index[k*QA+:QA]}]  <= arr_code[k*CW+:CW];
-        side_entry[{k[2:0], s_arr_index[k*QA+:QA]}] <= s_arr_entry[k*EW+:EW];
+        side_code_reg[{k[2:0], s_arr_index[k*QA+:QA]}]  <= arr_code[k*CW+:CW];
+        side_entry_reg[{k[2:0], s_arr_index[k*QA+:QA]}] <= s_arr_entry[k*EW+:EW];
       end
     end
   end
@@ -131,7 +131,7 @@ module isl_frer_lanes (
     m_refs = {E{1'b0}};
     for (n = 0; n < N; n = n + 1) begin
       for (e = 0; e < E; e = e + 1) begin
-        if (side_valid[n] && side_code[n] == `ISL_FRER_SIDE_ROW && side_entry[n] == e[EW-1:0]) begin
+        if (side_valid_reg[n] && side_code_reg[n] == `ISL_FRER_SIDE_ROW && side_entry_reg[n] == e[EW-1:0]) begin
           m_refs[e] = 1'b1;
         end
       end

@@ -28,6 +28,7 @@ module isl_frer_rows (
     output wire [               `ISL_FRER_RT-1:0] m_ready,
     output wire [`ISL_FRER_RT*`ISL_FRER_ST_W-1:0] m_rows,
     output wire [  `ISL_FRER_RT*`ISL_FRER_AW-1:0] m_handles,
+    output wire [               `ISL_FRER_RT-1:0] m_tmo_zero,
 
     // Rows after V2
     input wire [                6-1:0] s_wr_valid,
@@ -56,23 +57,34 @@ module isl_frer_rows (
   // =========================================================================
   // Table state
   // =========================================================================
-  reg [    E-1:0] ent_valid;
-  reg [    E-1:0] ent_ready;
-  reg [    E-1:0] ent_issued;
-  reg [    E-1:0] ent_dirty;
-  reg [    E-1:0] ent_used;
-  reg [   AW-1:0] ent_handle   [0:E-1];
-  reg [E*STW-1:0] ent_rows;
-  reg [      3:0] ent_hint_time[0:E-1];
+  reg [    E-1:0] ent_valid_reg;
+  reg [    E-1:0] ent_ready_reg;
+  reg [    E-1:0] ent_issued_reg;
+  reg [    E-1:0] ent_dirty_reg;
+  reg [    E-1:0] ent_used_reg;
+  reg [   AW-1:0] ent_handle_reg   [0:E-1];
+  reg [E*STW-1:0] ent_rows_reg;
+  reg [    E-1:0] ent_tmo_zero_reg;
+  reg [      3:0] ent_hint_time_reg[0:E-1];
 
   genvar ge;
   generate
     for (ge = 0; ge < E; ge = ge + 1) begin : g_out
-      assign m_rows[ge*STW+:STW]  = ent_rows[ge*STW+:STW];
-      assign m_handles[ge*AW+:AW] = ent_handle[ge];
+      assign m_rows[ge*STW+:STW]  = ent_rows_reg[ge*STW+:STW];
+      assign m_handles[ge*AW+:AW] = ent_handle_reg[ge];
     end
   endgenerate
-  assign m_ready = ent_valid & ent_ready;
+  assign m_ready = ent_valid_reg & ent_ready_reg;
+  assign m_tmo_zero = ent_tmo_zero_reg;
+
+  // A zero TIMEOUT is noted with every row, so that stage G selects the
+  // effective timeout without a zero test behind its row select.
+  function tmo_zero;
+    input [`ISL_FRER_TMO_W-1:0] timeout;
+    begin
+      tmo_zero = ~|timeout;
+    end
+  endfunction
 
   // Cleared row that the walk writes
   localparam [STW-1:0] CLEARED_ROW = {{(STW - 1) {1'b0}}, 1'b1} << `ISL_FRER_ST_TAKE_ANY;
@@ -80,15 +92,15 @@ module isl_frer_rows (
   // =========================================================================
   // Write-back buffer and read queue state
   // =========================================================================
-  reg  [    WB-1:0] wb_valid;
-  reg  [    AW-1:0] wb_handle                          [     0:WB-1];
-  reg  [   STW-1:0] wb_row                             [     0:WB-1];
+  reg  [    WB-1:0] wb_valid_reg;
+  reg  [    AW-1:0] wb_handle_reg                              [     0:WB-1];
+  reg  [   STW-1:0] wb_row_reg                                 [     0:WB-1];
 
-  reg  [    EW-1:0] rdq_entry                          [0:(1<<QW)-1];
-  reg  [    AW-1:0] rdq_handle                         [0:(1<<QW)-1];
-  reg  [      QW:0] rdq_head;
-  reg  [      QW:0] rdq_tail;
-  wire              rdq_empty = (rdq_head == rdq_tail);
+  reg  [    EW-1:0] rdq_entry_reg                              [0:(1<<QW)-1];
+  reg  [    AW-1:0] rdq_handle_reg                             [0:(1<<QW)-1];
+  reg  [      QW:0] rdq_head_reg;
+  reg  [      QW:0] rdq_tail_reg;
+  wire              rdq_empty = (rdq_head_reg == rdq_tail_reg);
 
   // =========================================================================
   // Lookup
@@ -111,7 +123,7 @@ module isl_frer_rows (
       hit[i] = 1'b0;
       hit_entry[i*EW+:EW] = {EW{1'b0}};
       for (e = 0; e < E; e = e + 1) begin
-        if (s_req_valid[i] && ent_valid[e] && ent_handle[e] == s_req_handle[i*AW+:AW]) begin
+        if (s_req_valid[i] && ent_valid_reg[e] && ent_handle_reg[e] == s_req_handle[i*AW+:AW]) begin
           hit[i] = 1'b1;
           hit_entry[i*EW+:EW] = hit_entry[i*EW+:EW] | e[EW-1:0];
           hit_now[e] = 1'b1;
@@ -120,7 +132,7 @@ module isl_frer_rows (
       wb_hit[i] = 1'b0;
       wb_slot[i*WBW+:WBW] = {WBW{1'b0}};
       for (w = 0; w < WB; w = w + 1) begin
-        if (wb_valid[w] && wb_handle[w] == s_req_handle[i*AW+:AW]) begin
+        if (wb_valid_reg[w] && wb_handle_reg[w] == s_req_handle[i*AW+:AW]) begin
           wb_hit[i] = 1'b1;
           wb_slot[i*WBW+:WBW] = wb_slot[i*WBW+:WBW] | w[WBW-1:0];
         end
@@ -142,7 +154,7 @@ module isl_frer_rows (
       end
     end
     for (e = 0; e < E; e = e + 1) begin
-      pinned[e] = ent_valid[e] && (!ent_ready[e] || ent_hint_time[e] != 4'd0 || s_pin[e]);
+      pinned[e] = ent_valid_reg[e] && (!ent_ready_reg[e] || ent_hint_time_reg[e] != 4'd0 || s_pin[e]);
     end
   end
 
@@ -153,8 +165,8 @@ module isl_frer_rows (
   // checked again here against the pins and hits of this cycle. Clean
   // candidates are used first, and a dirty one only while the write-back
   // buffer has a place for it.
-  reg     [   NA-1:0] cand_valid;
-  reg     [NA*EW-1:0] cand_entry;
+  reg     [   NA-1:0] cand_valid_reg;
+  reg     [NA*EW-1:0] cand_entry_reg;
   reg     [   NA-1:0] cand_ok;
   reg     [   NA-1:0] cand_dirty;
   reg     [    WBW:0] wb_free;
@@ -169,12 +181,12 @@ module isl_frer_rows (
   always @* begin
     wb_free = WB_SIZE;
     for (w = 0; w < WB; w = w + 1) begin
-      wb_free = wb_free - {{WBW{1'b0}}, wb_valid[w]};
+      wb_free = wb_free - {{WBW{1'b0}}, wb_valid_reg[w]};
     end
     clean_count = 3'd0;
     for (k = 0; k < NA; k = k + 1) begin
-      cand_ok[k] = cand_valid[k] && !pinned[cand_entry[k*EW+:EW]] && !hit_now[cand_entry[k*EW+:EW]];
-      cand_dirty[k] = ent_valid[cand_entry[k*EW+:EW]] && ent_dirty[cand_entry[k*EW+:EW]];
+      cand_ok[k] = cand_valid_reg[k] && !pinned[cand_entry_reg[k*EW+:EW]] && !hit_now[cand_entry_reg[k*EW+:EW]];
+      cand_dirty[k] = ent_valid_reg[cand_entry_reg[k*EW+:EW]] && ent_dirty_reg[cand_entry_reg[k*EW+:EW]];
       clean_count = clean_count + {2'd0, cand_ok[k] && !cand_dirty[k]};
     end
     slot_valid   = {NA{1'b0}};
@@ -185,14 +197,14 @@ module isl_frer_rows (
     for (k = 0; k < NA; k = k + 1) begin
       if (cand_ok[k] && !cand_dirty[k]) begin
         slot_valid[position[1:0]] = 1'b1;
-        slot_entry[position[1:0]*EW+:EW] = cand_entry[k*EW+:EW];
+        slot_entry[position[1:0]*EW+:EW] = cand_entry_reg[k*EW+:EW];
         position = position + 3'd1;
       end
     end
     for (k = 0; k < NA; k = k + 1) begin
       if (cand_ok[k] && cand_dirty[k] && {1'b0, dirty_before} < wb_free) begin
         slot_valid[position[1:0]] = 1'b1;
-        slot_entry[position[1:0]*EW+:EW] = cand_entry[k*EW+:EW];
+        slot_entry[position[1:0]*EW+:EW] = cand_entry_reg[k*EW+:EW];
         slot_dirty[position[1:0]] = 1'b1;
         position = position + 3'd1;
         dirty_before = dirty_before + 3'd1;
@@ -232,10 +244,10 @@ module isl_frer_rows (
   // earliest in the cycle after its lookup. Issuing in the lookup cycle put
   // the whole lookup in front of the memory's address pins.
   wire [NA-1:0] rank_read = rank_served & ~rank_wb_hit;
-  wire [QW-1:0] head_index = rdq_head[QW-1:0];
+  wire [QW-1:0] head_index = rdq_head_reg[QW-1:0];
   wire          issue = !rdq_empty;
-  wire [EW-1:0] issue_entry = rdq_entry[head_index];
-  wire [AW-1:0] issue_handle = rdq_handle[head_index];
+  wire [EW-1:0] issue_entry = rdq_entry_reg[head_index];
+  wire [AW-1:0] issue_handle = rdq_handle_reg[head_index];
 
   assign m_issue_valid = issue;
   assign m_issue_entry = issue_entry;
@@ -250,7 +262,7 @@ module isl_frer_rows (
 
   always @* begin
     for (e = 0; e < E; e = e + 1) begin
-      issued_now[e] = ent_ready[e] || ent_issued[e] || (issue && issue_entry == e[EW-1:0]);
+      issued_now[e] = ent_ready_reg[e] || ent_issued_reg[e] || (issue && issue_entry == e[EW-1:0]);
     end
     own_found  = {16{1'b0}};
     own_entry  = {16 * EW{1'b0}};
@@ -285,7 +297,7 @@ module isl_frer_rows (
   reg [WBW-1:0] drain_slot;
 
   always @* begin
-    claimed    = wb_valid;
+    claimed    = wb_valid_reg;
     push_valid = {NA{1'b0}};
     push_slot  = {NA * WBW{1'b0}};
     for (k = 0; k < NA; k = k + 1) begin
@@ -308,7 +320,7 @@ module isl_frer_rows (
     drain      = 1'b0;
     drain_slot = {WBW{1'b0}};
     for (w = WB - 1; w >= 0; w = w - 1) begin
-      if (wb_valid[w]) begin
+      if (wb_valid_reg[w]) begin
         drain      = !issue && !m_walk;
         drain_slot = w[WBW-1:0];
       end
@@ -318,11 +330,11 @@ module isl_frer_rows (
   // =========================================================================
   // State memory
   // =========================================================================
-  reg  [ AW-1:0] walk_addr;
-  wire           mem_en = issue || drain || m_walk;
-  wire           mem_we = !issue;
-  wire [ AW-1:0] mem_addr = issue ? issue_handle : (m_walk ? walk_addr : wb_handle[drain_slot]);
-  wire [STW-1:0] mem_wdata = m_walk ? CLEARED_ROW : wb_row[drain_slot];
+  reg [AW-1:0] walk_addr_reg;
+  wire mem_en = issue || drain || m_walk;
+  wire mem_we = !issue;
+  wire [ AW-1:0] mem_addr = issue ? issue_handle : (m_walk ? walk_addr_reg : wb_handle_reg[drain_slot]);
+  wire [STW-1:0] mem_wdata = m_walk ? CLEARED_ROW : wb_row_reg[drain_slot];
   wire [STW-1:0] mem_rdata;
 
   isl_ram_sp #(
@@ -338,18 +350,18 @@ module isl_frer_rows (
       .rdata(mem_rdata)
   );
 
-  reg          rd_valid;
-  reg [EW-1:0] rd_entry;
-  reg [AW-1:0] rd_handle;
+  reg          rd_valid_reg;
+  reg [EW-1:0] rd_entry_reg;
+  reg [AW-1:0] rd_handle_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid <= 1'b0;
+      rd_valid_reg <= 1'b0;
     end else begin
-      rd_valid <= issue;
+      rd_valid_reg <= issue;
     end
-    rd_entry  <= issue_entry;
-    rd_handle <= issue_handle;
+    rd_entry_reg  <= issue_entry;
+    rd_handle_reg <= issue_handle;
   end
 
   // =========================================================================
@@ -358,10 +370,10 @@ module isl_frer_rows (
   always @(posedge clk) begin
     if (!rst_n) begin
       m_walk    <= 1'b1;
-      walk_addr <= {AW{1'b0}};
+      walk_addr_reg <= {AW{1'b0}};
     end else if (m_walk) begin
-      walk_addr <= walk_addr + {{(AW - 1) {1'b0}}, 1'b1};
-      if (&walk_addr) begin
+      walk_addr_reg <= walk_addr_reg + {{(AW - 1) {1'b0}}, 1'b1};
+      if (&walk_addr_reg) begin
         m_walk <= 1'b0;
       end
     end
@@ -379,25 +391,25 @@ module isl_frer_rows (
     push_at    = {NA * QW{1'b0}};
     push_read  = rank_read;
     for (k = 0; k < NA; k = k + 1) begin
-      push_at[k*QW+:QW] = rdq_tail[QW-1:0] + push_count[QW-1:0];
+      push_at[k*QW+:QW] = rdq_tail_reg[QW-1:0] + push_count[QW-1:0];
       push_count = push_count + {{QW{1'b0}}, push_read[k]};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rdq_head <= {(QW + 1) {1'b0}};
-      rdq_tail <= {(QW + 1) {1'b0}};
+      rdq_head_reg <= {(QW + 1) {1'b0}};
+      rdq_tail_reg <= {(QW + 1) {1'b0}};
     end else begin
-      rdq_tail <= rdq_tail + push_count;
+      rdq_tail_reg <= rdq_tail_reg + push_count;
       if (issue) begin
-        rdq_head <= rdq_head + {{QW{1'b0}}, 1'b1};
+        rdq_head_reg <= rdq_head_reg + {{QW{1'b0}}, 1'b1};
       end
     end
     for (k = 0; k < NA; k = k + 1) begin
       if (push_read[k]) begin
-        rdq_entry[push_at[k*QW+:QW]]  <= slot_entry[k*EW+:EW];
-        rdq_handle[push_at[k*QW+:QW]] <= rank_handle[k*AW+:AW];
+        rdq_entry_reg[push_at[k*QW+:QW]]  <= slot_entry[k*EW+:EW];
+        rdq_handle_reg[push_at[k*QW+:QW]] <= rank_handle[k*AW+:AW];
       end
     end
   end
@@ -407,23 +419,23 @@ module isl_frer_rows (
   // =========================================================================
   always @(posedge clk) begin
     if (!rst_n) begin
-      wb_valid <= {WB{1'b0}};
+      wb_valid_reg <= {WB{1'b0}};
     end else begin
       for (w = 0; w < WB; w = w + 1) begin
         if (taken[w] || (drain && drain_slot == w[WBW-1:0])) begin
-          wb_valid[w] <= 1'b0;
+          wb_valid_reg[w] <= 1'b0;
         end
       end
       for (k = 0; k < NA; k = k + 1) begin
         if (push_valid[k]) begin
-          wb_valid[push_slot[k*WBW+:WBW]] <= 1'b1;
+          wb_valid_reg[push_slot[k*WBW+:WBW]] <= 1'b1;
         end
       end
     end
     for (k = 0; k < NA; k = k + 1) begin
       if (push_valid[k]) begin
-        wb_handle[push_slot[k*WBW+:WBW]] <= ent_handle[slot_entry[k*EW+:EW]];
-        wb_row[push_slot[k*WBW+:WBW]]    <= ent_rows[slot_entry[k*EW+:EW]*STW+:STW];
+        wb_handle_reg[push_slot[k*WBW+:WBW]] <= ent_handle_reg[slot_entry[k*EW+:EW]];
+        wb_row_reg[push_slot[k*WBW+:WBW]]    <= ent_rows_reg[slot_entry[k*EW+:EW]*STW+:STW];
       end
     end
   end
@@ -441,73 +453,80 @@ module isl_frer_rows (
         alloc_now[slot_entry[k*EW+:EW]] = 1'b1;
       end
     end
-    used_next = ent_used | hit_now | alloc_now;
-    if (&(used_next | ~ent_valid)) begin
+    used_next = ent_used_reg | hit_now | alloc_now;
+    if (&(used_next | ~ent_valid_reg)) begin
       used_next = hit_now | alloc_now;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ent_valid  <= {E{1'b0}};
-      ent_ready  <= {E{1'b0}};
-      ent_issued <= {E{1'b0}};
-      ent_dirty  <= {E{1'b0}};
-      ent_used   <= {E{1'b0}};
+      ent_valid_reg  <= {E{1'b0}};
+      ent_ready_reg  <= {E{1'b0}};
+      ent_issued_reg <= {E{1'b0}};
+      ent_dirty_reg  <= {E{1'b0}};
+      ent_used_reg   <= {E{1'b0}};
       for (e = 0; e < E; e = e + 1) begin
-        ent_hint_time[e] <= 4'd0;
+        ent_hint_time_reg[e] <= 4'd0;
       end
     end else begin
-      ent_used <= used_next;
+      ent_used_reg <= used_next;
       for (e = 0; e < E; e = e + 1) begin
-        if (ent_hint_time[e] != 4'd0) begin
-          ent_hint_time[e] <= ent_hint_time[e] - 4'd1;
+        if (ent_hint_time_reg[e] != 4'd0) begin
+          ent_hint_time_reg[e] <= ent_hint_time_reg[e] - 4'd1;
         end
       end
       if (issue) begin
-        ent_issued[issue_entry] <= 1'b1;
+        ent_issued_reg[issue_entry] <= 1'b1;
       end
-      if (rd_valid && ent_valid[rd_entry] && !ent_ready[rd_entry] &&
-          ent_handle[rd_entry] == rd_handle) begin
-        ent_ready[rd_entry] <= 1'b1;
+      if (rd_valid_reg && ent_valid_reg[rd_entry_reg] && !ent_ready_reg[rd_entry_reg] &&
+          ent_handle_reg[rd_entry_reg] == rd_handle_reg) begin
+        ent_ready_reg[rd_entry_reg] <= 1'b1;
       end
       for (k = 0; k < 6; k = k + 1) begin
         if (s_wr_valid[k]) begin
-          ent_dirty[s_wr_entry[k*EW+:EW]] <= 1'b1;
+          ent_dirty_reg[s_wr_entry[k*EW+:EW]] <= 1'b1;
         end
       end
       for (k = 0; k < NA; k = k + 1) begin
         if (rank_served[k]) begin
-          ent_valid[slot_entry[k*EW+:EW]]     <= 1'b1;
-          ent_ready[slot_entry[k*EW+:EW]]     <= rank_wb_hit[k];
-          ent_dirty[slot_entry[k*EW+:EW]]     <= rank_wb_hit[k];
-          ent_issued[slot_entry[k*EW+:EW]]    <= 1'b0;
-          ent_hint_time[slot_entry[k*EW+:EW]] <= 4'd0;
+          ent_valid_reg[slot_entry[k*EW+:EW]]     <= 1'b1;
+          ent_ready_reg[slot_entry[k*EW+:EW]]     <= rank_wb_hit[k];
+          ent_dirty_reg[slot_entry[k*EW+:EW]]     <= rank_wb_hit[k];
+          ent_issued_reg[slot_entry[k*EW+:EW]]    <= 1'b0;
+          ent_hint_time_reg[slot_entry[k*EW+:EW]] <= 4'd0;
         end
       end
       for (i = 0; i < NR; i = i + 1) begin
         if (s_req_hint[i] && m_req_found[i]) begin
-          ent_hint_time[m_req_entry[i*EW+:EW]] <= HOLD;
+          ent_hint_time_reg[m_req_entry[i*EW+:EW]] <= HOLD;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (rd_valid && ent_valid[rd_entry] && !ent_ready[rd_entry] &&
-        ent_handle[rd_entry] == rd_handle) begin
-      ent_rows[rd_entry*STW+:STW] <= mem_rdata;
+    if (rd_valid_reg && ent_valid_reg[rd_entry_reg] && !ent_ready_reg[rd_entry_reg] &&
+        ent_handle_reg[rd_entry_reg] == rd_handle_reg) begin
+      ent_rows_reg[rd_entry_reg*STW+:STW] <= mem_rdata;
+      ent_tmo_zero_reg[rd_entry_reg] <= tmo_zero(mem_rdata[`ISL_FRER_ST_TMO]);
     end
     for (k = 0; k < 6; k = k + 1) begin
       if (s_wr_valid[k]) begin
-        ent_rows[s_wr_entry[k*EW+:EW]*STW+:STW] <= s_wr_row[k*STW+:STW];
+        ent_rows_reg[s_wr_entry[k*EW+:EW]*STW+:STW] <= s_wr_row[k*STW+:STW];
+        ent_tmo_zero_reg[s_wr_entry[k*EW+:EW]] <= tmo_zero(
+            s_wr_row[k*STW+`ISL_FRER_ST_TMO_LSB+:`ISL_FRER_TMO_W]
+        );
       end
     end
     for (k = 0; k < NA; k = k + 1) begin
       if (rank_served[k]) begin
-        ent_handle[slot_entry[k*EW+:EW]] <= rank_handle[k*AW+:AW];
+        ent_handle_reg[slot_entry[k*EW+:EW]] <= rank_handle[k*AW+:AW];
         if (rank_wb_hit[k]) begin
-          ent_rows[slot_entry[k*EW+:EW]*STW+:STW] <= wb_row[rank_wb_slot[k*WBW+:WBW]];
+          ent_rows_reg[slot_entry[k*EW+:EW]*STW+:STW] <= wb_row_reg[rank_wb_slot[k*WBW+:WBW]];
+          ent_tmo_zero_reg[slot_entry[k*EW+:EW]] <= tmo_zero(
+              wb_row_reg[rank_wb_slot[k*WBW+:WBW]][`ISL_FRER_ST_TMO]
+          );
         end
       end
     end
@@ -529,7 +548,7 @@ module isl_frer_rows (
     for (k = 0; k < NA; k = k + 1) begin
       best_class = 3'd7;
       for (e = k * GROUP + GROUP - 1; e >= k * GROUP; e = e - 1) begin
-        entry_class = ent_valid[e] ? ({1'b0, ent_dirty[e], ent_used[e]} + 3'd1) : 3'd0;
+        entry_class = ent_valid_reg[e] ? ({1'b0, ent_dirty_reg[e], ent_used_reg[e]} + 3'd1) : 3'd0;
         if (!(pinned[e] || hit_now[e] || alloc_now[e]) && entry_class <= best_class) begin
           best_class = entry_class;
           pick_valid[k] = 1'b1;
@@ -541,11 +560,11 @@ module isl_frer_rows (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cand_valid <= {NA{1'b0}};
+      cand_valid_reg <= {NA{1'b0}};
     end else begin
-      cand_valid <= pick_valid;
+      cand_valid_reg <= pick_valid;
     end
-    cand_entry <= pick_entry;
+    cand_entry_reg <= pick_entry;
   end
 
   // =========================================================================
@@ -557,11 +576,11 @@ module isl_frer_rows (
   always @* begin
     used_count = {(EW + 1) {1'b0}};
     for (e = 0; e < E; e = e + 1) begin
-      used_count = used_count + {{EW{1'b0}}, ent_valid[e]};
+      used_count = used_count + {{EW{1'b0}}, ent_valid_reg[e]};
     end
     wb_count = {(WBW + 1) {1'b0}};
     for (w = 0; w < WB; w = w + 1) begin
-      wb_count = wb_count + {{WBW{1'b0}}, wb_valid[w]};
+      wb_count = wb_count + {{WBW{1'b0}}, wb_valid_reg[w]};
     end
   end
 

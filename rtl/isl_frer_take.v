@@ -23,6 +23,7 @@ module isl_frer_take (
     // Row table, the rows that are written into it in this cycle, and the
     // streams of the batch in V2
     input wire [`ISL_FRER_RT*`ISL_FRER_ST_W-1:0] s_rows,
+    input wire [               `ISL_FRER_RT-1:0] s_tmo_zero,
     input wire [                          6-1:0] s_fw_valid,
     input wire [          6*`ISL_FRER_RT_AW-1:0] s_fw_entry,
     input wire [           6*`ISL_FRER_ST_W-1:0] s_fw_row,
@@ -73,22 +74,32 @@ module isl_frer_take (
   // =========================================================================
   reg [(S+1)*EW-1:0] take_entry;
   reg [(S+1)*STW-1:0] take_row;
+  reg [S:0] take_zero;
+  reg [(S+1)*TW-1:0] take_tmo;
+  reg [(S+1)*TW-1:0] take_tmo_before;
   reg [STW-1:0] fw_row;
   reg fw_hit;
+  reg fw_zero;
   integer j, w;
 
   always @* begin
     take_entry = {s_cmd_entry, s_entry};
     for (j = 0; j <= S; j = j + 1) begin
-      fw_hit = 1'b0;
-      fw_row = {STW{1'b0}};
+      fw_hit  = 1'b0;
+      fw_row  = {STW{1'b0}};
+      fw_zero = 1'b0;
       for (w = 0; w < 6; w = w + 1) begin
         if (s_fw_valid[w] && s_fw_entry[w*EW+:EW] == take_entry[j*EW+:EW]) begin
-          fw_hit = 1'b1;
-          fw_row = fw_row | s_fw_row[w*STW+:STW];
+          fw_hit  = 1'b1;
+          fw_row  = fw_row | s_fw_row[w*STW+:STW];
+          fw_zero = fw_zero | (s_fw_row[w*STW+`ISL_FRER_ST_TMO_LSB+:TW] == {TW{1'b0}});
         end
       end
       take_row[j*STW+:STW] = fw_hit ? fw_row : s_rows[take_entry[j*EW+:EW]*STW+:STW];
+      take_zero[j] = fw_hit ? fw_zero : s_tmo_zero[take_entry[j*EW+:EW]];
+      take_tmo[j*TW+:TW] = take_zero[j] ? global_tmo : take_row[j*STW+`ISL_FRER_ST_TMO_LSB+:TW];
+      take_tmo_before[j*TW+:TW] =
+          take_zero[j] ? global_before : take_row[j*STW+`ISL_FRER_ST_TMO_LSB+:TW];
     end
   end
 
@@ -119,20 +130,18 @@ module isl_frer_take (
       m_cmd_valid <= s_cmd_valid;
       m_forward   <= forward;
     end
-    m_code  <= s_code;
-    m_entry <= s_entry;
-    m_row   <= take_row[0+:S*STW];
-    for (j = 0; j < S; j = j + 1) begin
-      m_tmo[j*TW+:TW] <= effective(take_row[j*STW+`ISL_FRER_ST_TMO_LSB+:TW], global_tmo);
-      m_tmo_before[j*TW+:TW] <= effective(take_row[j*STW+`ISL_FRER_ST_TMO_LSB+:TW], global_before);
-    end
+    m_code           <= s_code;
+    m_entry          <= s_entry;
+    m_row            <= take_row[0+:S*STW];
+    m_tmo            <= take_tmo[0+:S*TW];
+    m_tmo_before     <= take_tmo_before[0+:S*TW];
     m_cmd_code       <= s_cmd_code;
     m_cmd_handle     <= s_cmd_handle;
     m_cmd_arg        <= s_cmd_arg;
     m_cmd_entry      <= s_cmd_entry;
     m_cmd_row        <= take_row[S*STW+:STW];
-    m_cmd_tmo        <= effective(take_row[S*STW+`ISL_FRER_ST_TMO_LSB+:TW], global_tmo);
-    m_cmd_tmo_before <= effective(take_row[S*STW+`ISL_FRER_ST_TMO_LSB+:TW], global_before);
+    m_cmd_tmo        <= take_tmo[S*TW+:TW];
+    m_cmd_tmo_before <= take_tmo_before[S*TW+:TW];
     // The command now in V1 is the one ahead of the batch taken here
     m_tmo_cmd_ahead  <= effective(m_cmd_valid ? m_cmd_arg : {TW{1'b0}}, global_tmo);
   end

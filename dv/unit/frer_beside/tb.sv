@@ -518,7 +518,7 @@ module tb;
       if (ev.kind == KIND_ANALYZED && !ev.skip && !m_row_ok[ev.source*Q+ev.index]) break;
       // The unit decided at the lookup whether the frame end found an entry
       if (ev.kind == KIND_ANALYZED && !ev.skip &&
-          dut.u_lanes.side_code[ev.source*Q+ev.index] == `ISL_FRER_SIDE_OVER) begin
+          dut.u_lanes.side_code_reg[ev.source*Q+ev.index] == `ISL_FRER_SIDE_OVER) begin
         events[0].overflow = 1;
         stat_overflow++;
       end
@@ -664,7 +664,7 @@ module tb;
     end while (value[`ISL_FRER_ST_BUSY] && guard < 200);
     if (value[`ISL_FRER_ST_BUSY]) begin
       $display("DEBUG: cycle %0d command %0d stream %0d state %0d entry %0d ready %b room %0d", cycle,
-               code, handle, dut.cmd_state, dut.cmd_entry, dut.table_ready, dut.room);
+               code, handle, dut.cmd_state_reg, dut.cmd_entry_reg, dut.table_ready, dut.room);
     end
     expect_eq(value[`ISL_FRER_ST_BUSY], 0, "command finished");
     expect_eq(value[`ISL_FRER_ST_DONE], 1, "command done");
