@@ -1145,7 +1145,10 @@ arrival in cycle ``b`` is seen in ``b + 2`` at the earliest. Because a read
 issues at the earliest in the cycle after its lookup (8.3), the reads of four
 hints of one cycle issue in ``r + 2`` to ``r + 5``, which leaves no cycle of
 slack in the next paragraph, and an arrival read ahead of them costs a cycle
-of lane wait. No make target has measured the lane wait with the unit.
+of lane wait. With the unit wired beside the lane, ``make test-anl-frer-trig``
+measures the worst FRER decision at 90.95 ns with the frame ends of four ports
+bunched, within the 91.04 ns of a decision without lane wait, so no wait was
+seen there. No test forces the case of an arrival read ahead of four hints.
 
 The hint precedes the frame end's arrival. At LATCOMP 0 the stream table's
 response to a 64-octet frame's lookup comes in a cycle ``r`` at most 56.82 ns
