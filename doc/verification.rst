@@ -854,7 +854,7 @@ resets                   the core reset and each port reset alone, with
 The results below are from ``make test`` on the integrated design of this
 release. Every run used the simulator with the checkers of ``dv/checkers``
 bound. The rows of ``test-top-smoke``, ``test-trig-ontime``,
-``test-trig-latency``, ``test-anl-frer``, ``test-anl-frer-trig``,
+``test-trig-latency``, ``test-trig-tin``, ``test-anl-frer``, ``test-anl-frer-trig``,
 ``test-anl-stats`` and ``test-anl-corr`` are from runs of these targets alone
 after FRER was placed beside the event lane, and the other rows are from the
 full run before that change.
