@@ -3773,10 +3773,19 @@ keys at or below the bound among all queued events, so the output never
 decreases in key. An event released in cycle ``d`` is presented in cycle
 ``d + 2``. An event of time ``t`` is therefore presented in cycle ``c + 3``
 when it arrived no later than cycle ``c``. It waits longer only while more
-than five events of lower or equal key are due, or while two events of its
-own source with lower keys leave. When the lag is lowered, every event that
-falls due at once leaves at up to five per cycle, so the wait rises for a
-while (16 cycles were measured after a 50 ns step at line rate).
+than five events of lower or equal key are due, while two events of its own
+source with lower keys leave, or while another source holds three or more
+due events of lower key, of which only two can leave in the cycle. When the
+lag is lowered, every event that falls due at once leaves at up to five per
+cycle, so the wait rises for a while (16 cycles were measured after a 50 ns
+step at line rate).
+
+The lane releases nothing in the first three cycles after the core reset
+ends, while its bound is first formed, so an event that is due in those
+cycles is presented in the sixth cycle after the reset at the earliest.
+The first bound after the reset is formed from the lag at reset only when the
+reset lasts at least two cycles, which the reset synchronizer's three cycles
+give.
 
 An analyzed frame end (section 20.2.1) needs its stream's row in FRER. It is
 held while the ``row_ok`` bit of its queue entry is clear, and in the cycle
