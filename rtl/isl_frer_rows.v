@@ -95,6 +95,7 @@ module isl_frer_rows (
   reg  [    WB-1:0] wb_valid_reg;
   reg  [    AW-1:0] wb_handle_reg                              [     0:WB-1];
   reg  [   STW-1:0] wb_row_reg                                 [     0:WB-1];
+  reg  [    WB-1:0] wb_tmo_zero_reg;
 
   reg  [    EW-1:0] rdq_entry_reg                              [0:(1<<QW)-1];
   reg  [    AW-1:0] rdq_handle_reg                             [0:(1<<QW)-1];
@@ -436,6 +437,7 @@ module isl_frer_rows (
       if (push_valid[k]) begin
         wb_handle_reg[push_slot[k*WBW+:WBW]] <= ent_handle_reg[slot_entry[k*EW+:EW]];
         wb_row_reg[push_slot[k*WBW+:WBW]]    <= ent_rows_reg[slot_entry[k*EW+:EW]*STW+:STW];
+        wb_tmo_zero_reg[push_slot[k*WBW+:WBW]] <= ent_tmo_zero_reg[slot_entry[k*EW+:EW]];
       end
     end
   end
@@ -524,9 +526,7 @@ module isl_frer_rows (
         ent_handle_reg[slot_entry[k*EW+:EW]] <= rank_handle[k*AW+:AW];
         if (rank_wb_hit[k]) begin
           ent_rows_reg[slot_entry[k*EW+:EW]*STW+:STW] <= wb_row_reg[rank_wb_slot[k*WBW+:WBW]];
-          ent_tmo_zero_reg[slot_entry[k*EW+:EW]] <= tmo_zero(
-              wb_row_reg[rank_wb_slot[k*WBW+:WBW]][`ISL_FRER_ST_TMO]
-          );
+          ent_tmo_zero_reg[slot_entry[k*EW+:EW]] <= wb_tmo_zero_reg[rank_wb_slot[k*WBW+:WBW]];
         end
       end
     end
@@ -536,20 +536,29 @@ module isl_frer_rows (
   // Candidates for the next cycle
   // =========================================================================
   // Free entries first, then clean before dirty and not recently used before
-  // used, the lowest index on a tie.
+  // used, the lowest index on a tie. This cycle's candidates are left out,
+  // used or not, and the lookups of this cycle are not looked at, so that the
+  // pick starts from flops. The next cycle checks its pins and hits again.
+  reg [    E-1:0] offered;
   reg [   NA-1:0] pick_valid;
   reg [NA*EW-1:0] pick_entry;
   reg [      2:0] best_class;
   reg [      2:0] entry_class;
 
   always @* begin
+    offered = {E{1'b0}};
+    for (k = 0; k < NA; k = k + 1) begin
+      if (cand_valid_reg[k]) begin
+        offered[cand_entry_reg[k*EW+:EW]] = 1'b1;
+      end
+    end
     pick_valid = {NA{1'b0}};
     pick_entry = {NA * EW{1'b0}};
     for (k = 0; k < NA; k = k + 1) begin
       best_class = 3'd7;
       for (e = k * GROUP + GROUP - 1; e >= k * GROUP; e = e - 1) begin
         entry_class = ent_valid_reg[e] ? ({1'b0, ent_dirty_reg[e], ent_used_reg[e]} + 3'd1) : 3'd0;
-        if (!(pinned[e] || hit_now[e] || alloc_now[e]) && entry_class <= best_class) begin
+        if (!(pinned[e] || offered[e]) && entry_class <= best_class) begin
           best_class = entry_class;
           pick_valid[k] = 1'b1;
           pick_entry[k*EW+:EW] = e[EW-1:0];
