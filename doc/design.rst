@@ -946,13 +946,12 @@ the FRER event queue from the event path. Its verdict stages V1, V2, C1 and C2
 (``isl_frer_counts``, 8.6), the row table with the read queue, the state memory
 and its write-back buffer (``isl_frer_rows``), the side array with the row-ready
 flags (``isl_frer_lanes``), stage G (``isl_frer_take``), the registers
-(``isl_frer_csr``) and the top ``isl_frer_beside`` with the ports of 8.12 are
+(``isl_frer_csr``) and the top ``isl_frer`` with the ports of 8.12 are
 built and tested as one unit (``make test-unit-frer_beside``). The lane's
 arrival and release registers and its row hold (8.4) and the sequencers' input
 register, difference stage and verdict join (8.2) are built, and
 ``isl_analysis`` wires the three units together as 8.2 gives. The FRER
-analyzer with its event queue of chapter 7 is no longer instantiated, and its
-files stay in the file list only until the testbenches no longer bind to them.
+analyzer with its event queue of chapter 7 is removed.
 Figures of this chapter that no make target measured are figures of the plan.
 Section 8.13 lists the changes to the specification, which describes the new
 unit in chapter 20.

@@ -149,7 +149,7 @@ module isl_analysis (
   wire                         snap_valid;
   wire [        `ISL_NS_W-1:0] snap_key;
 
-  isl_frer_beside u_frer (
+  isl_frer u_frer (
       .clk         (clk),
       .rst_n       (rst_n),
       .core_time   (core_time),

@@ -33,28 +33,19 @@ rtl/isl_event_merger.v
 rtl/isl_evl_fifo.v
 rtl/isl_evl_regs.v
 rtl/isl_frer.v
-rtl/isl_frer_beside.v
 rtl/isl_frer_chain.v
 rtl/isl_frer_cnt_add.v
 rtl/isl_frer_cnt_queue.v
 rtl/isl_frer_cnt_wb.v
-rtl/isl_frer_count.v
 rtl/isl_frer_counts.v
 rtl/isl_frer_csr.v
-rtl/isl_frer_events.v
 rtl/isl_frer_lanes.v
 rtl/isl_frer_loss.v
-rtl/isl_frer_lost.v
-rtl/isl_frer_pipe.v
-rtl/isl_frer_recover.v
-rtl/isl_frer_regs.v
-rtl/isl_frer_requests.v
 rtl/isl_frer_rowbuild.v
 rtl/isl_frer_rows.v
 rtl/isl_frer_take.v
 rtl/isl_frer_terms.v
 rtl/isl_frer_verdict.v
-rtl/isl_frer_wb.v
 rtl/isl_gate_build.v
 rtl/isl_gate_frame.v
 rtl/isl_gate_hist.v

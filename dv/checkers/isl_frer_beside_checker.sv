@@ -121,7 +121,7 @@ module isl_frer_beside_checker (
 
 endmodule
 
-bind isl_frer_beside isl_frer_beside_checker u_checker (
+bind isl_frer isl_frer_beside_checker u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .m_row_ok     (m_row_ok),

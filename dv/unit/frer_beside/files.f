@@ -14,7 +14,7 @@ rtl/isl_frer_rows.v
 rtl/isl_frer_lanes.v
 rtl/isl_frer_take.v
 rtl/isl_frer_csr.v
-rtl/isl_frer_beside.v
+rtl/isl_frer.v
 dv/checkers/isl_frer_verdict_checker.sv
 dv/checkers/isl_frer_beside_checker.sv
 dv/checkers/isl_frer_counts_checker.sv

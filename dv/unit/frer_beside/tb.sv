@@ -88,7 +88,7 @@ module tb;
   logic                        snap_valid;
   logic [    `ISL_NS_W-1:0]    snap_key;
 
-  isl_frer_beside dut (.*);
+  isl_frer dut (.*);
 
   initial clk = 1'b0;
   always #1.28 clk = ~clk;

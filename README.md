@@ -239,12 +239,17 @@ which gives each side of its ports half of the period.
 - Below about 25 ppm of port clock offset the servo cannot observe a static
   sub-cycle phase within 100 us, so two ports can disagree by up to 1.11 ns,
   over the 1.0 ns target (`test-top-timing-sweep`).
-- The FRER analyzer with its event queue (`isl_frer`) is no longer part of
-  the block, which has the FRER analyzer beside the lane in its place
-  (`isl_frer_beside`). Its files stay in the file list and its unit test
-  (`test-unit-frer`) still runs, because top-level checkers and the FRER cover
-  points of `make coverage` bind to its modules, so those cover points are no
-  longer reached in the block.
+- Four cover points of the FRER window (take-any, reset by the timeout and
+  the two wraps of the sequence number) were bound to the FRER unit with the
+  event queue, which is removed, and have no binding in the unit beside the
+  lane, so `make coverage` does not reach them. The verdict cover points are
+  bound to the new unit's verdict register.
+- Synthesized alone (`make synth-unit UNIT=isl_frer`), the FRER
+  analyzer beside the lane misses 2,560 ps by 808 ps in the estimate, with the
+  latest path from the lane's arrival port, which that target times half a
+  period late, into the row table's lookup. With the lane's ports timed as flop
+  outputs, in a diagnostic run outside the make targets, it misses by 335 ps
+  in V2's chain and row build, and by 152 ps in stage G's timeout select.
 - An mPacket whose `/S/` is in the seventh receive word after a port reset
   ends is neither recorded nor counted, while the same mPacket in the first
   word after the reset is received (`test-anl-reset-port-word7`).
