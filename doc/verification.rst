@@ -512,8 +512,6 @@ event_lane            order, two releases per source, late events, tokens, LATCO
                       a full queue behind a held frame end refilled in the next cycle
 trigger_seq           every trig_out edge to the cycle, windows, timers, thresholds,
                       late firings, one firing per arm
-frer                  vector recovery against a C model, forwarding at every spacing,
-                      token order, count-only frame ends, snapshot
 frer_verdict          verdict stages alone: every verdict, outcome, lost count and
                       row after a batch against the sequential C model, replicas in
                       one and in consecutive batches, holes filled by the batch
