@@ -1042,9 +1042,10 @@ are looked up in one step, against the table and against each other. One
 handle gets one entry, however many hints and arrivals of that cycle carry it.
 A handle that misses takes a free entry if there is one, else an unpinned
 entry, clean entries first and among them one not recently used. As built,
-the victims are chosen a cycle ahead, one candidate from each group of eight
-entries, and each candidate is checked again against the pins and hits of the
-lookup cycle, so at most four entries are taken in one cycle. Every entry that
+the victims are chosen a cycle ahead from flops alone, one candidate from each
+group of eight entries, leaving out the candidates of that cycle, and each
+candidate is checked again against the pins and hits of the lookup cycle, so
+at most four entries are taken in one cycle. Every entry that
 a hint, an arrival, stage G or the command hits in that cycle counts as pinned
 before the victims are chosen. A dirty victim is taken only while the state write-back
 buffer has a free place for it after the evictions of higher priority in the
@@ -1196,21 +1197,24 @@ A batch whose G cycle is the V2 cycle of a batch two ahead takes that batch's
 rows in V1 from the register, with a one-hot select that G forms from the
 entry indexes. A batch whose G cycle is the write cycle takes them in G from
 the same register. Both forwards start from flops, and the one in V1 puts a
-seven-way select in front of V1's terms.
+seven-way select in front of V1's terms. Every table row, and every row in the
+state write-back buffer, carries a flag for a zero TIMEOUT, so G selects the
+effective timeout with no zero test behind its row select.
 
 ``make synth-unit UNIT=isl_frer_beside`` (slow corner, half of the period on
-each side of the ports) gives 388,327 cells and 43,680 flops with 96 macros,
-and the estimate misses 2,560 ps by 808 ps. Its latest path runs from
-``s_arr_handle``, which that constraint times half a period late, through the
-lookup into the victim candidates. In the design the lane's registers drive
-the arrival, release and batch ports. A diagnostic run outside the make
-targets, with those ports and the hint ports timed as flop outputs, missed the
-period by 335 ps (108 ps in an earlier run of a nearly equal netlist). Its
-latest path runs from V1's terms through V2's chain and row build into V2's
-row register inside ``isl_frer_verdict``, and the next from the release index
-through the side array and the row table into G's effective timeouts
-(152 ps short). V2 therefore still needs a shorter chain or row build, and G
-a timeout that does not follow the row select.
+each side of the ports) gives 392,457 cells and 43,720 flops with 96 macros,
+and the estimate misses 2,560 ps by 575 ps. Its latest path runs from
+``s_ev_data``, which that constraint times half a period late, into a V1
+timeout compare, and the next from V1's terms through V2's chain and row
+build into V2's row register (294 ps short). In the design the lane's output
+register drives the batch port, and the lane's registers drive the arrival
+and release ports. Diagnostic runs outside the make targets, with those ports
+and the hint ports timed as flop outputs, missed the period by 108 ps, 335 ps
+and, before the last change to the victim choice, 195 ps, each time in V2's
+chain and row build inside ``isl_frer_verdict``. In that last run the next
+path ran from the arrival port through the lookup into a row taken from the
+write-back buffer (144 ps short), which the last change shortens but no run
+has timed since. V2 therefore still needs a shorter chain or row build.
 
 The timeout compares start from flops with their operands ready. Stage G
 forms the effective timeout of every slot's row (and of the command's row)

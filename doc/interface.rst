@@ -4617,19 +4617,19 @@ state of every stream it holds, and a row is looked for first in the table,
 then in the state write-back buffer, then in the state memory. The hints of a
 cycle (up to eight) are registered and looked up in the next cycle together
 with the arrivals seen in that cycle (up to five) and a waiting command,
-against the table and against each other, so that one stream gets one entry however many of them
-carry it. A stream that misses takes a new entry, at most four in a cycle, in
+against the table and against each other, so that one stream gets one entry
+however many of them carry it. A stream that misses takes a new entry, at most four in a cycle, in
 the order of 20.4.4. The row comes from the write-back buffer when the buffer
 holds the stream, which removes it from the buffer, and otherwise from a read
-of the state memory. Read data are written two cycles after issue, and only
-into the entry that holds the stream and waits for them.
+of the state memory. Read data reach the table two cycles after issue, and
+only the entry that holds the stream and waits for them takes them.
 
 An entry is held, and never replaced, while its row is not yet in the table,
 for eight cycles after its last hint, while a lane queue entry with the code
 row refers to it, while its stream's frame end or command is in stages G to
 V2 or its row is being written back after V2, and while a command waits for
 it. A new entry is taken among one candidate of each group of eight entries,
-chosen in the cycle before. A free entry goes first, then one whose row is
+chosen in the cycle before among the entries that were not candidates then. A free entry goes first, then one whose row is
 unchanged, then a changed one, and within each of these one not used since
 the use bits were last cleared. The use bits are cleared when every valid
 entry has been used. A changed row is replaced only while the write-back

@@ -788,6 +788,14 @@ every test that binds it (``a_end_has_ph``, ``a_pool_begin``, ``a_pool_word``),
 but no proof covers them, so both rows stay waived. These runs were made
 outside the make targets, and ``waivers.txt`` gives each row's runs.
 
+Rows 70 to 73 lie in the FRER unit beside the lane, which is not yet part of
+the block, and ``make mutants`` does not run them. ``test-unit-frer_beside``
+kills rows 70 and 71. Rows 72 and 73 survive it. Row 72 sets bits of a lookup
+result that no index reaches, and row 73 runs a copy loop of the count-request
+pipeline one stage past its end. Both look equivalent, but the equivalence
+runs of both ended without a proof, one unable to match registers and the
+other unable to read its boxed submodules, so neither is proved or waived.
+
 2.6 Coverage
 ------------
 

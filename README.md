@@ -248,12 +248,12 @@ which gives each side of its ports half of the period.
   `test-unit-frer_verdict`, `test-unit-frer_verdict_global`,
   `test-unit-frer_counts`), but it is not yet wired into the block, which
   still runs the FRER analyzer with its event queue. Synthesized alone
-  (`make synth-unit UNIT=isl_frer_beside`), it misses 2,560 ps by 808 ps in
-  the estimate, with the latest path from the lane's arrival port, which that
-  target times half a period late, into the row table's lookup. With the
-  lane's ports timed as flop outputs, in a diagnostic run outside the make
-  targets, it misses by 335 ps in V2's chain and row build, and by 152 ps in
-  stage G's timeout select.
+  (`make synth-unit UNIT=isl_frer_beside`), it misses 2,560 ps by 575 ps in
+  the estimate, with the latest path from the lane batch port, which that
+  target times half a period late, into a V1 timeout compare, and the next in
+  V2's chain and row build (294 ps short). With the lane's ports timed as
+  flop outputs, in diagnostic runs outside the make targets, it missed by 108
+  to 335 ps, each time in V2's chain and row build.
 - An mPacket whose `/S/` is in the seventh receive word after a port reset
   ends is neither recorded nor counted, while the same mPacket in the first
   word after the reset is received (`test-anl-reset-port-word7`).
