@@ -314,7 +314,7 @@ tested alone, and it is not yet wired into the analysis block.
      - The fourth port's read has no cycle to spare, so one arrival read or command read holds a frame end, and five due events then give a wait of two cycles (93.6 ns)
      - moderate
      - Hints are also taken from the stream table's response, a cycle ahead of the parser result. A read issues in its lookup cycle, arrival reads go first and the command's read last, and a read never waits for the write-back buffer. One cycle is to spare
-     - Not measured. The lane wait must be measured again with the hold, in ``trig/latency`` and ``make test-anl-frer-trig``
+     - ``make test-anl-frer-trig`` with FRER beside the lane and the lane's hold measures the worst FRER decision at 90.95 ns with the frame ends of four ports bunched, which is the decision of an event with no wait. ``trig/latency`` is not yet run again with the hold
    * - FR-10
      - The marker-order limit of 111 ns does not follow from the cycles counted, so a record at a LATCOMP of 104 to 111 ns can pass its TRIGGER marker
      - moderate
@@ -324,7 +324,7 @@ tested alone, and it is not yet wired into the analysis block.
      - A lane queue entry released and refilled in one cycle lets the new frame end leave on its predecessor's ``row_ok``
      - moderate
      - The lane keeps an age bit per queue entry and holds an analyzed frame end in the cycle after its arrival. FRER's set for the arrival wins over the clear for the release
-     - Not written. Planned: ``unit/event_lane`` with a full queue refilled in its release cycle
+     - ``unit/event_lane`` leaves the old ``row_ok`` set in half of the released entries until the next arrival there and checks that no analyzed frame end leaves in the cycle after its arrival or before its ``row_ok``. A full queue takes no event in its release cycle, so an entry is refilled one cycle later at the earliest, which the full-queue rounds of the same test do behind a held frame end
    * - FR-12
      - The request-queue room check at V2 ignores the requests in C1 and C2, so 38 requests can land in 32 places
      - minor

@@ -3630,8 +3630,12 @@ the header parser, the gate mirror and the preemption tracker, and turns them
 into events. An event names one instant, the time of the octet that decided it,
 and the decisions made there. Four trigger inputs give events of their own.
 The event lane orders the events of the four ports and the trigger inputs by
-time and hands them, with a watermark token, to the FRER stage and the trigger
-sequencers.
+time and hands them, with a watermark token, to the trigger sequencers, the
+statistics unit and the latency correlator in the same cycle. FRER (section
+20) lies beside the lane. It prefetches the rows of analyzed frame ends while
+they wait in the lane, holds them there until the reads of their rows have
+issued, and gives the sequencers a verdict for every analyzed frame end two
+cycles after the lane presents it.
 
 18.2 Event Builder
 ------------------
@@ -3769,10 +3773,28 @@ keys at or below the bound among all queued events, so the output never
 decreases in key. An event released in cycle ``d`` is presented in cycle
 ``d + 2``. An event of time ``t`` is therefore presented in cycle ``c + 3``
 when it arrived no later than cycle ``c``. It waits longer only while more
-than five events of lower or equal key are due, or while two events of its
-own source with lower keys leave. When the lag is lowered, every event that
-falls due at once leaves at up to five per cycle, so the wait rises for a
-while (16 cycles were measured after a 50 ns step at line rate).
+than five events of lower or equal key are due, while two events of its own
+source with lower keys leave, or while another source holds three or more
+due events of lower key, of which only two can leave in the cycle. When the
+lag is lowered, every event that falls due at once leaves at up to five per
+cycle, so the wait rises for a while (16 cycles were measured after a 50 ns
+step at line rate).
+
+The lane releases nothing in the first three cycles after the core reset
+ends, while its bound is first formed, so an event that is due in those
+cycles is presented in the sixth cycle after the reset at the earliest.
+The first bound after the reset is formed from the lag at reset only when the
+reset lasts at least two cycles, which the reset synchronizer's three cycles
+give.
+
+An analyzed frame end (section 20.2.1) needs its stream's row in FRER. It is
+held while the ``row_ok`` bit of its queue entry is clear, and in the cycle
+after its arrival whatever that bit holds, because the bit can still carry the
+value left by the entry's previous event. While a candidate is held, no event
+of a higher key leaves, so the output stays in key order. An analyzed frame end
+therefore leaves no earlier than two cycles after its arrival, and the cycles
+it is held count as wait for it and for every event of a higher key that is
+due.
 
 18.4.3 Late events
 ~~~~~~~~~~~~~~~~~~
@@ -3789,7 +3811,8 @@ A late event has its time raised to ``B``. An event whose time, after that
 step, lies below the newest event still queued from its own source is raised
 to that event's time. A port gives such an event when a raised LATCOMP takes
 effect. Both kinds carry ``ISL_EV_LATE`` and are counted in EVL_LATE. A late
-event is presented in cycle ``b + 3`` when nothing of lower key waits. Its
+event is presented in cycle ``b + 3`` when nothing of lower key waits, and a
+late analyzed frame end in cycle ``b + 4`` or later, as its ``row_ok`` allows. Its
 raised time is at or above every key already released and every key queued
 ahead of it in its source, so the output stays in order.
 
@@ -3808,8 +3831,10 @@ flight.
 18.4.5 Output interface
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The following table lists the lane's output, which the FRER stage takes and
-gives out unchanged in form. The interface has no backpressure.
+The following table lists the lane's output, which the trigger sequencers,
+the statistics unit, the latency correlator and FRER take in the same cycle.
+The interface has no backpressure. ``ISL_EV_FRER`` is 0 in every lane event,
+because the verdicts reach the sequencers on a bus of their own (section 19).
 
 =================  ======  ==================================================
 Signal             Width   Description
@@ -3822,6 +3847,34 @@ Signal             Width   Description
 =================  ======  ==================================================
 
 A trigger-input event carries only the common part, and its end payload is 0.
+
+The lane also tells FRER which queue entry every event takes and leaves, so
+that FRER can fetch the rows of analyzed frame ends while they wait. The
+following table lists these signals. Every output is a flop. An arrival is
+given in the cycle after the queue takes the event, and a release in the
+cycle after the release decision, one cycle ahead of the event's slot on
+``m_ev_*``.
+
+==================  ======  ==================================================
+Signal              Width   Description
+==================  ======  ==================================================
+``m_arr_valid``     5       source ``k`` took an event (a dropped event gives
+                            none)
+``m_arr_index``     5x5     queue entry of that event
+``m_arr_row``       5       the event is an analyzed frame end (20.2.1), never
+                            set for the trigger inputs
+``m_arr_handle``    5x12    ``ISL_PH_HANDLE`` of the event, 0 for the trigger
+                            inputs
+``m_rel_valid``     5       output slot ``j`` of the next cycle's batch is
+                            filled, slots filled from slot 0
+``m_rel_source``    5x3     source of slot ``j``
+``m_rel_index``     5x5     queue entry of slot ``j``
+``s_row_ok``        5x32    input, bit ``32k + i`` set lets the analyzed frame
+                            end in entry ``i`` of source ``k`` leave
+==================  ======  ==================================================
+
+A full queue takes no event in a cycle in which it releases one, so an entry
+released in one cycle is refilled in the next cycle at the earliest.
 
 18.4.6 Constants
 ~~~~~~~~~~~~~~~~
@@ -3879,31 +3932,26 @@ every event of the budget is on time.
 18.5.2 Event to trigger decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sequencer decides at most ``L_evt + LATCOMP + 2.56 x (7 + F + W)`` ns
-after the event's time, where LATCOMP is the largest of the four ports, ``F``
-is the FRER delay in cycles and ``W`` the lane wait in cycles. The 7 cycles are
-the quantization of ``c`` (one), the lane output (three) and the sequencer
-(three). ``F`` is 1 for an event that FRER passes without a read, 5 for an
-analyzed frame end and for the events behind it, and up to 8 when frame ends
-of several ports arrive together (section 20.4.4).
+The sequencer decides at most ``L_evt + LATCOMP + 2.56 x (9 + W)`` ns after
+the event's time, where LATCOMP is the largest of the four ports and ``W`` the
+lane wait in cycles. The 9 cycles are the quantization of ``c`` (one), the lane
+output (three) and the sequencer (five). FRER gives its verdicts beside the
+lane and adds no cycle, so the bound holds for every event class, analyzed
+frame ends included.
 
-The following table gives the decision latency with LATCOMP at 0. The wait is
-the largest measured at line rate with four ports of 64-octet frames and a
-decision in every entry, and with mixed lengths.
+The following table gives the decision latency with LATCOMP at 0.
 
-==============================================  ===  ===  ==========
-Case                                            F    W    ns
-==============================================  ===  ===  ==========
-event passed by FRER in one cycle               1    0    88.48
-event passed by FRER in one cycle, waiting      1    1    91.04
-analyzed frame end, or an event behind it       5    0    98.72
-frame ends of several ports together            8    0    106.40
-==============================================  ===  ===  ==========
+==============================================  ===  ==========
+Case                                            W    ns
+==============================================  ===  ==========
+event presented with no wait                    0    91.04
+event that waits one cycle in the lane          1    93.60
+event that waits two cycles in the lane         2    96.16
+==============================================  ===  ==========
 
-The default trigger delay of 100 ns is met for every event that FRER passes in
-one cycle while LATCOMP stays at or below 8.9 ns. An analyzed frame end meets
-it only without a wait and with LATCOMP at or below 1.2 ns, and bunched frame
-ends are decided up to 6.4 ns late. Those firings are late firings (19.2.5).
+The default trigger delay of 100 ns is met while LATCOMP stays at or below
+8.9 ns for an event that does not wait, and at or below 6.4 ns for one that
+waits one cycle. Later decisions are late firings (19.2.5).
 
 18.6 TRIGGER Marker Order
 -------------------------
@@ -3912,15 +3960,18 @@ No record at or after a trigger's time may reach the capture packer ahead of
 its TRIGGER marker. A record of time ``t`` is presented no earlier than the
 cycle whose ``core_time`` is ``t + D_rec + 12.8`` ns (the five-cycle delay of
 the record lane). A trigger decided on an event of time ``t`` reaches the
-packer no later than ``t + L_evt + LATCOMP + 2.56 x (10 + F + W)`` ns, with
-one cycle for the notice and LATCOMP the largest of the four ports. A late
-event adds no time, because its raised time lies at or above the bound. The
-rule holds when
+packer no later than ``t + L_evt + LATCOMP + 2.56 x (13 + W)`` ns, where
+LATCOMP is the largest of the four ports and ``W`` the lane wait in cycles.
+The 13 cycles are the quantization of ``c`` (one), the lane output (three),
+the sequencers up to the first cycle of the notice (six) and the wait of a
+notice behind the notices of other sequencers (three). This holds for every
+event class, FRER verdicts included. A late event adds no time, because its
+raised time lies at or above the bound. The rule holds when
 
-``LATCOMP <= D_rec - L_evt - 12.8 - 2.56 x (F + W - 2)`` ns.
+``LATCOMP <= D_rec + 12.8 - L_evt - 2.56 x (13 + W)`` ns.
 
 ``D_rec`` is 192 ns, so the marker order holds while LATCOMP stays at or below
-93 ns for ``F`` up to 8 and ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
+100.9 ns for ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
 wait to every record, 245 octets per port at the worst record rate of
 30.6 Gb/s, which the 32 KiB record buffer absorbs.
 
@@ -4005,7 +4056,7 @@ CLASS  Name     Event field     Port mask applied
 0      CMP      ``EV_CMP``      yes
 1      PRE      ``EV_PRE``      yes
 2      GATE     ``EV_GATE``     yes
-3      FRER     ``EV_FRER``     yes
+3      FRER     FRER verdict    yes
 4      ERR      ``EV_ERR``      yes
 5      TIN      ``EV_TIN``      no, trigger inputs have no receive port
 6, 7   none     --              the stage never matches
@@ -4015,6 +4066,12 @@ An event matches a stage when it is not a watermark item, its port is set in
 the stage's port mask (except for TIN), and the class field ANDed with the
 stage's MASK is not zero. Fields narrower than 16 bits are tested against the
 low bits of MASK.
+
+The FRER verdict of an event is not carried in the lane event, whose
+``EV_FRER`` field the unit ignores. FRER gives it on ``s_vd_valid`` and
+``s_vd_kinds`` in the second cycle after the lane presents the batch, one bit
+of ``s_vd_valid`` and four bits of ``s_vd_kinds`` (in ``EV_FRER`` order) per
+slot. A slot whose ``s_vd_valid`` bit is clear has the verdict 0.
 
 A stage counts matching events. The event whose count reaches the stage's
 threshold (COUNT, where 0 counts as 1) completes the stage. The sequencer then
@@ -4060,8 +4117,8 @@ The fire time is ``F = t + DELAY`` in monotonic time, with ``t`` the time of
 the completing event and DELAY in whole ns (reset value 100). The sequencer
 disarms at the completing event, so it fires at most once per arm.
 
-The decision cycle is the third core cycle after the cycle in which the event
-is presented. In that cycle ``F`` is first compared with ``core_time``.
+The decision cycle is the fifth core cycle after the cycle in which the lane
+presents the event. In that cycle ``F`` is first compared with ``core_time``.
 ``trig_out[i]`` is asserted from the first cycle after the decision cycle whose
 ``core_time`` is at or after ``F``, for WIDTH cycles (0 counts as 1). The
 comparison uses ``core_time`` plus the nominal period of 2.56 ns, so the edge
@@ -4073,9 +4130,9 @@ slew moves the edge by at most the slew's change of one period.
 
 A firing is late when ``core_time`` in its decision cycle is already at or
 after ``F``. ``trig_out[i]`` is then asserted in the next cycle, the notice has
-its late flag set, and LATE counts it. With DELAY at 100 ns, no firing on an
-event that FRER passes in one cycle is late while the largest LATCOMP stays at
-or below 8.9 ns (section 18.5.2).
+its late flag set, and LATE counts it. With DELAY at 100 ns, no firing is late
+while the largest LATCOMP stays at or below 8.9 ns and the deciding event does
+not wait in the lane (section 18.5.2).
 
 LAT_MAX holds the largest decision latency seen, which is ``core_time`` in the
 decision cycle minus the event time, in whole ns rounded down, taken over every
@@ -4086,7 +4143,7 @@ event (not watermark items) that the unit processes. It saturates at
 ~~~~~~~~~~~~~~
 
 Every firing gives one notice on ``m_fire_*``, first presented in the cycle
-after the decision cycle, four cycles after the event was presented. Notices
+after the decision cycle, six cycles after the lane presented the event. Notices
 waiting in the same cycle leave one per cycle, earliest event time first and
 the lower sequencer first on equal times, so a notice waits at most three more
 cycles.
@@ -4113,6 +4170,12 @@ cycle's batch: the events ahead of that event use the previous values. An apply
 that arrives before the previous one has become active replaces it. After reset
 the unit behaves as though an apply with key 0 were pending. POST_COUNT is not
 shadowed and drives ``cfg_post_count`` from the cycle after the write.
+
+An apply takes the shadow copies as they are in the cycle of ``cfg_apply`` and
+is seen by the events that the lane presents in that cycle and later. A write
+to the unit that arrives in the cycle of ``cfg_apply`` or in the cycle after it
+is executed and acknowledged up to two cycles later, so it is never part of that
+apply. Reads are never held.
 
 19.4 Reset
 ----------
@@ -4215,9 +4278,9 @@ Word    Bits     Content
 19.6.2 Notice latency
 ~~~~~~~~~~~~~~~~~~~~~
 
-A notice reaches the packer four core cycles after its deciding event enters the
-sequencers, plus up to three cycles when several sequencers decide together.
-The FRER stage (section 20) lies between the event lane and the sequencers.
+A notice reaches the packer six core cycles after the lane presents its
+deciding event, plus up to three cycles when several sequencers decide
+together.
 The packer takes it into an eight-entry queue in the cycle it is presented,
 and compares the queue head with the item in its intake stage in the next
 cycle. Up to eight notices wait for their place. A notice that finds the queue
@@ -4770,8 +4833,8 @@ every port and traffic class, and of the record path, with a snapshot copy of
 each counter taken at a programmed PTP time. It runs on the core clock and
 serves the register window 0x08000-0x08FFF.
 
-Counters change in two ways. End events from the event lane, after the FRER
-stage, carry a time and update the port and class counters. The 32-bit
+Counters change in two ways. End events from the event lane carry a time and
+update the port and class counters. The 32-bit
 wrapping counters of the record builders, the packer, the record lane and the
 event lane carry no time. The unit takes their values every cycle and adds
 the change from the previous cycle, which extends them to 64 bits.
@@ -5039,8 +5102,8 @@ that first cycle are not counted, and counting starts with the second cycle.
 =====================
 
 The latency correlator measures the latency of a device under test between the
-two ports of a tap pair. It observes the event lane after the FRER stage and
-never changes, delays or removes an event. A frame end from the ingress port of
+two ports of a tap pair. It observes the event lane's output and never
+changes, delays or removes an event. A frame end from the ingress port of
 a pair inserts the frame's key and first-octet time into a table. A frame end
 from the egress port looks the key up, and a hit gives the latency, which is the
 egress first-octet time minus the ingress first-octet time, both in monotonic

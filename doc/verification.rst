@@ -506,7 +506,10 @@ preempt_tracker       every decision kind, fragment-count wrap, gates during a
                       preemption, port reset between fragments
 event_builder         event times, kinds and payload, mid-frame decisions
 trig_in               edges on the four inputs against the stated resolution
-event_lane            order, two releases per source, late events, tokens, LATCOMP
+event_lane            order, two releases per source, late events, tokens, LATCOMP,
+                      arrival and release registers, the row hold of analyzed frame
+                      ends with row_ok after random delays and stale in reused entries,
+                      a full queue behind a held frame end refilled in the next cycle
 trigger_seq           every trig_out edge to the cycle, windows, timers, thresholds,
                       late firings, one firing per arm
 frer                  vector recovery against a C model, forwarding at every spacing,
@@ -858,7 +861,11 @@ resets                   the core reset and each port reset alone, with
 
 The results below are from ``make test`` on the integrated design of this
 release. Every run used the simulator with the checkers of ``dv/checkers``
-bound.
+bound. The rows of ``test-top-smoke``, ``test-trig-ontime``,
+``test-trig-latency``, ``test-trig-tin``, ``test-anl-frer``, ``test-anl-frer-trig``,
+``test-anl-stats`` and ``test-anl-corr`` are from runs of these targets alone
+after FRER was placed beside the event lane, and the other rows are from the
+full run before that change.
 
 The following table gives the outcome of each test.
 

@@ -29,14 +29,17 @@ through an AXI4-Lite slave.
  pps <-> isl_time_base +  +----------------+     |  record lane       |
                             | wide, in order      +--------------------+
  trig_in -> isl_trig_in --->+                            |
-                            v                            v
-                      +----------+   notices   +--------------------+
-                      | isl_frer |------------>| isl_capture_packer |
-                      +----------+     ^       |  staging, markers  |
-                        |   |   |      |       +--------------------+
-                        |   |   +-> isl_trigger_seq --> trig_out      |
-                        |   +-----> isl_stats                         v
-                        +---------> isl_lat_corr          isl_dma --> m_axi_*
+                            |                            v
+ hints     +----------+     |                  +--------------------+
+ --------->| isl_frer |<----+ batches,         | isl_capture_packer |
+           |          |---->| row_ok           |  staging, markers  |
+           +----------+     |                  +--------------------+
+             | verdicts     +--> isl_stats        ^           |
+             v              |                     | notices   v
+           isl_trigger_seq <+                     |   isl_dma --> m_axi_*
+             |   |          +--> isl_lat_corr     |
+             |   +--------------------------------+
+             +--> trig_out
 
  s_axil_* <--> isl_regs (shadowed configuration, unit register windows)
 ```
@@ -176,10 +179,10 @@ measured each.
 | Record time against the pin time, locked ports | within 0.031 ns | `make test-integ-smoke` |
 | Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
-| Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 88.5 ns | `make test-trig-latency` |
-| Trigger decision for trigger inputs | at most 87.0 ns | `make test-trig-tin` |
-| Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | up to 106.3 ns, over the 100 ns default delay | `make test-anl-frer-trig` |
-| Trigger outputs against event time plus delay, comparator and FRER stages | every comparator edge in its exact core cycle; FRER firings at 100 ns up to 3.9 ns late | `make test-trig-ontime` |
+| Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 91.0 ns | `make test-trig-latency` |
+| Trigger decision for trigger inputs | at most 89.6 ns | `make test-trig-tin` |
+| Trigger decision for FRER verdicts, four ports' frame ends bunched | at most 90.95 ns (LAT_MAX 91 ns), below the 100 ns default delay | `make test-anl-frer-trig` |
+| Trigger outputs against event time plus delay, 80 edges at four delays | every edge in its exact core cycle | `make test-trig-ontime` |
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
@@ -236,24 +239,18 @@ which gives each side of its ports half of the period.
 - Below about 25 ppm of port clock offset the servo cannot observe a static
   sub-cycle phase within 100 us, so two ports can disagree by up to 1.11 ns,
   over the 1.0 ns target (`test-top-timing-sweep`).
-- An event held in the FRER stage behind bunched analyzed frame ends of four
-  ports is decided up to 106 ns after its deciding octet, so a FRER trigger
-  with the 100 ns default delay fires late and is counted late
-  (`test-anl-frer-trig`, and the FRER firings of `test-trig-ontime`,
-  `test-trig-step-gate` and `test-anl-reset-port`). Every other event class
-  is decided within 88.5 ns.
-  The microarchitecture gives a FRER analyzer beside the event lane that
-  removes this wait. It is built (`isl_frer_beside`, with its counter
-  pipeline `isl_frer_counts`) and tested alone (`test-unit-frer_beside`,
-  `test-unit-frer_verdict`, `test-unit-frer_verdict_global`,
-  `test-unit-frer_counts`), but it is not yet wired into the block, which
-  still runs the FRER analyzer with its event queue. Synthesized alone
-  (`make synth-unit UNIT=isl_frer_beside`), it misses 2,560 ps by 575 ps in
-  the estimate, with the latest path from the lane batch port, which that
-  target times half a period late, into a V1 timeout compare, and the next in
-  V2's chain and row build (294 ps short). With the lane's ports timed as
-  flop outputs, in diagnostic runs outside the make targets, it missed by 108
-  to 335 ps, each time in V2's chain and row build.
+- Four cover points of the FRER window (take-any, reset by the timeout and
+  the two wraps of the sequence number) were bound to the FRER unit with the
+  event queue, which is removed, and have no binding in the unit beside the
+  lane, so `make coverage` does not reach them. The verdict cover points are
+  bound to the new unit's verdict register.
+- Synthesized alone (`make synth-unit UNIT=isl_frer`), the FRER analyzer
+  beside the lane misses 2,560 ps by 575 ps in the estimate, with the latest
+  path from the lane batch port, which that target times half a period late,
+  into a V1 timeout compare, and the next in V2's chain and row build (294 ps
+  short). With the lane's ports timed as flop outputs, in diagnostic runs
+  outside the make targets, it missed by 108 to 335 ps, each time in V2's
+  chain and row build.
 - An mPacket whose `/S/` is in the seventh receive word after a port reset
   ends is neither recorded nor counted, while the same mPacket in the first
   word after the reset is received (`test-anl-reset-port-word7`).
