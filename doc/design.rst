@@ -806,8 +806,8 @@ watermark (bits 79:0 of its common part).
 7.9 FRER ports
 --------------
 
-The following table lists the ports. ``S`` is 5, the number of event slots, and
-``ISL_EV_W`` is 480.
+The ports of ``isl_frer`` that connect it to the lane, the ports and the
+sequencers are listed in section 8.12. The following table lists the others.
 
 =================  =========  ===============  ==================================================
 Port               Direction  Width            Description
@@ -821,27 +821,13 @@ Port               Direction  Width            Description
 ``rb_wdata``       in         32               write data
 ``rb_ack``         out        1                one-cycle acknowledge
 ``rb_rdata``       out        32               read data, valid with ``rb_ack``
-``s_ev_valid``     in         S                event in slot k
-``s_ev_data``      in         S x 480          event of slot k at ``[480k +: 480]``
-``s_wm_valid``     in         1                watermark token, after the cycle's events
-``s_wm_time``      in         80               token time
-``m_ev_valid``     out        S                event in slot k
-``m_ev_data``      out        S x 480          event with ``ISL_EV_FRER`` filled in
-``m_wm_valid``     out        1                watermark token, after the cycle's events
-``m_wm_time``      out        80               token time
-``snap_valid``     in         1                snapshot key pulse
-``snap_key``       in         64               snapshot key, monotonic ns
 =================  =========  ===============  ==================================================
-
-Input slots are filled in (time, port) order, slot 0 earliest, and need not be
-contiguous. Output slots are filled from slot 0 without gaps, in the order in
-which the events entered. The unit never applies backpressure.
 
 7.10 FRER memories
 ------------------
 
 The following table lists the memories. Both are ``isl_ram_sp`` wrappers over
-``fakeram7_256x256`` macros.
+``fakeram7_256x256`` macros, each with its own address and enable.
 
 ==============  =============  =========  =========  ============  ======================
 Memory          Rows x bits    Bits used  Macros     Macro bits    Row layout
@@ -853,19 +839,16 @@ counters        4,096 x 1,088  4.46 M     80 (5x16)  5.24 M        ``ISL_FRER_CT
 A counter row is eight live counters (bits [511:0], counter ``k`` at
 ``[64k +: 64]``), their snapshot copies (bits [1023:512]) and UPDATED (bits
 [1087:1024]). The wrapper pads the row to the 1,280 bits of five macro
-columns. The memories share address, enable and write enable, so one counted
-frame end reads 1,337 bits and writes 1,337 bits, and each row is written
-whole, as the macros have no write mask.
+columns. Each row is written whole, as the macros have no write mask. The
+state memory is read when a row enters the row table and written from the
+state write-back buffer (8.3), and the counter memory belongs to the counter
+pipeline (8.6).
 
-The event queue (32 entries of 480 bits), the request queue (32 entries of 115
-bits) and the write-back buffer (8 rows of 1,337 bits and their handles) are
-flops, because the event queue is written and read five entries at a time and
-every row of the buffer is compared in every cycle.
-
-After reset the unit writes a cleared row (TAKE_ANY set, everything else zero)
-to every stream, one per cycle, for 4,096 cycles. STATUS.INIT is set meanwhile.
-Frame ends with a handle that enter during the walk are neither counted nor
-analyzed and are counted in SKIPPED, and CMD writes are refused.
+After reset each memory is cleared by its own walk, which writes a cleared row
+(TAKE_ANY set, everything else zero) to every stream, one per cycle, for 4,096
+cycles. STATUS.INIT is set meanwhile. Frame ends with a handle that arrive in
+the lane during the walk are neither counted nor analyzed and are counted in
+SKIPPED, and CMD writes are refused.
 
 7.11 Statistics ports
 ---------------------
@@ -1239,7 +1222,7 @@ seven-way select in front of V1's terms. Every table row, and every row in the
 state write-back buffer, carries a flag for a zero TIMEOUT, so G selects the
 effective timeout with no zero test behind its row select.
 
-``make synth-unit UNIT=isl_frer_beside`` (slow corner, half of the period on
+``make synth-unit UNIT=isl_frer`` (slow corner, half of the period on
 each side of the ports) gives 392,457 cells and 43,720 flops with 96 macros,
 and the estimate misses 2,560 ps by 575 ps. Its latest path runs from
 ``s_ev_data``, which that constraint times half a period late, into a V1
@@ -1539,9 +1522,8 @@ does not change.
 8.12 Planned ports and memories
 -------------------------------
 
-The following table lists the ports of ``isl_frer_beside``, which are those
-that ``isl_frer`` will have once it is wired in. ``S`` is 5, the number of
-event slots. The register bus, ``clk``, ``rst_n``
+The following table lists the ports of ``isl_frer``. ``S`` is 5, the number
+of event slots. The register bus, ``clk``, ``rst_n``
 and ``core_time`` stay as in section 7.9, and the event and token ports of
 that section go away.
 

@@ -755,9 +755,10 @@ No proof is written yet for FRER.
 2.5 Mutants
 -----------
 
-``dv/mutants/table.csv`` holds 64 one-line faults drawn by script across the
-units, each with the test that must fail on it (``make mutants``). A row that
-no test kills is either proved equivalent or waived, and ``waivers.txt`` gives
+``dv/mutants/table.csv`` holds one-line faults drawn by script across the
+units, each with the test that must fail on it (``make mutants``). The table
+at the end of this section counts 60 of them, and its last paragraph gives
+the others. A row that no test kills is either proved equivalent or waived, and ``waivers.txt`` gives
 the reason for each. A proved row has an equivalence run with every input
 free, committed in ``equiv.csv`` and run by ``make mutants-equiv``, which fails
 unless the checker proves the mutated module equal to the original. Such a
@@ -778,8 +779,8 @@ The following table gives the state of the rows.
 ==============================  =====  ==========================================
 State                           Rows   Rows by number
 ==============================  =====  ==========================================
-killed by their test            56
-proved equivalent               4      34, 35, 47, 55
+killed by their test            53
+proved equivalent               3      34, 35, 55
 waived                          4      16, 18, 61, 64
 ==============================  =====  ==========================================
 
@@ -791,8 +792,10 @@ every test that binds it (``a_end_has_ph``, ``a_pool_begin``, ``a_pool_word``),
 but no proof covers them, so both rows stay waived. These runs were made
 outside the make targets, and ``waivers.txt`` gives each row's runs.
 
-Rows 70 to 73 lie in the FRER unit beside the lane, which is not yet part of
-the block, and ``make mutants`` does not run them. ``test-unit-frer_beside``
+Rows 44 to 47 lay in the FRER unit with the event queue and left the table
+with their files. Rows 66 to 69 lie in the FRER verdict stages and rows 70 to
+73 in the rest of the FRER unit beside the lane, and ``make mutants`` does not
+run them. ``test-unit-frer_beside``
 kills rows 70 and 71. Rows 72 and 73 survive it. Row 72 sets bits of a lookup
 result that no index reaches, and row 73 runs a copy loop of the count-request
 pipeline one stage past its end. Both look equivalent, but the equivalence
