@@ -1519,8 +1519,8 @@ with the lane's hold for rows (8.4) is not yet measured. Recovering the
 allocation needs a shorter path from the entry to the event, which this design
 does not change.
 
-8.12 Planned ports and memories
--------------------------------
+8.12 Ports and memories
+-----------------------
 
 The following table lists the ports of ``isl_frer``. ``S`` is 5, the number
 of event slots. The register bus, ``clk``, ``rst_n``
@@ -1554,7 +1554,7 @@ Port               Direction  Width            Description
 The arrival and release ports come from the lane's registers of cycle ``b``
 and ``d`` and are seen one cycle later. The stream table responses are those
 that the ports' parsers receive, taken in the same cycle. Every output is a
-flop. The unit will never apply backpressure and will hold no events. The
+flop. The unit never applies backpressure and holds no events. The
 trigger sequencers gain ``s_vd_valid`` (5) and ``s_vd_kinds`` (5 x 4), which
 carry FRER's verdict register into their match stage, and they register the
 lane's events and token at their input.
