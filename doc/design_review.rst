@@ -258,8 +258,8 @@ closed in the specification and the RTL.
 
 The following table lists the findings of the review of the changed FRER and
 event-lane plan. A test marked as not written is planned with the RTL of that
-plan whose unit is not yet built. The FRER unit beside the lane is built and
-tested alone, and it is not yet wired into the analysis block.
+plan whose unit is not yet built. The FRER unit beside the lane is built,
+tested alone and wired into the analysis block.
 
 .. list-table::
    :header-rows: 1

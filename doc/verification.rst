@@ -1275,7 +1275,7 @@ Octets of dropped builder markers      ``test-top-dropwire`` checks the total oc
                                        marker of the run is dropped in staging, so no builder
                                        marker that counts frames reaches the ring and is
                                        checked alone
-The FRER unit beside the lane          built and tested alone by ``test-unit-frer_beside``, not
-                                       wired into the analysis block, so no top-level test runs
-                                       it. The sequencers' verdict join is not built
+Directed FRER row-table cases          runts on new handles at four ports, a write-back buffer
+                                       held full and a runt between frames are not run as
+                                       directed cases (review rows FR-02 to FR-04)
 =====================================  ==========================================================
