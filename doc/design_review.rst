@@ -36,7 +36,7 @@ The following table lists the findings of the first review.
      - A stage window expires while its event is still in FRER
      - serious
      - The event-lane watermark travels as a token through FRER
-     - ``unit/trigger_seq`` (window edges on tokens), ``unit/frer`` (token order), ``trig/window``
+     - ``unit/trigger_seq`` (window edges on tokens), ``trig/window``. FRER no longer carries the token, since it lies beside the lane
    * - DR-03
      - One unmatched frame blocks the correlator's age FIFO
      - serious
@@ -71,7 +71,7 @@ The following table lists the findings of the first review.
      - FRER forwarding misses non-adjacent updates and software writes
      - serious
      - Every read compares against every update up to its write-back
-     - ``unit/frer`` (replicas at every issue spacing from 1 to 12, clears meeting updates)
+     - ``unit/frer_counts`` (back-to-back counter updates of one stream at every spacing) and ``unit/frer_beside`` (replicas in one and in consecutive batches, commands meeting updates of their stream). The state is no longer forwarded by issue spacing, since the verdict stages take it from the row table
    * - DR-10
      - A one-sided reset of the receive FIFO replays stale words
      - serious
@@ -81,7 +81,7 @@ The following table lists the findings of the first review.
      - FRER overloads with bunched events
      - serious
      - Reads on demand every cycle with a write-back buffer
-     - ``unit/frer`` (four frame ends in one cycle, 8 cycles for the fourth), ``trig/latency`` (decision latency under load), ``anl/frer-trig`` (every kind of FRER verdict with four ports' frame ends bunched, each decision against 100 ns), ``trig/ontime`` (FRER stages at the 100 ns delay, every edge in its exact cycle)
+     - ``unit/frer_beside`` (four ports' frame ends with replicas in one batch, every verdict two cycles after the batch), ``trig/latency`` (decision latency under load), ``anl/frer-trig`` (every kind of FRER verdict with four ports' frame ends bunched, each decision against 100 ns), ``trig/ontime`` (FRER stages at the 100 ns delay, every edge in its exact cycle)
    * - DR-12
      - Time sync misses 1.0 ns at small frequency offsets
      - serious
@@ -185,12 +185,12 @@ The following table lists the findings of the third review.
      - FRER forwarding has no source four issues ahead
      - moderate
      - None needed in the RTL, which forwards from that stage. The specification named the stages one step early and is corrected
-     - ``unit/frer`` (every issue spacing from 1 to 12)
+     - ``unit/frer_counts`` (counter updates at every spacing). The FRER unit with the event queue, whose stages the case named, is removed
    * - R3-7
      - A replacing watermark token in FRER can leave ahead of an older event
      - moderate
      - None needed in the RTL, where the token keeps its own position. The specification is corrected
-     - ``unit/frer`` (eight tokens waiting behind held frame ends)
+     - No longer arises. FRER holds no events or tokens since it lies beside the lane
    * - R3-8
      - The record does not carry the time left in the gate window
      - moderate
@@ -200,7 +200,7 @@ The following table lists the findings of the third review.
      - Per-stream counters exist only for R-TAG frames with a good FCS
      - moderate
      - FRER counts FRAMES and OCTETS of every frame end with a stream handle
-     - ``unit/frer`` (count-only frame ends)
+     - ``unit/frer_beside`` (frame ends with a handle and no R-TAG or a bad FCS, checked as count requests) and ``unit/frer_counts``
    * - R3-10
      - The gate mirror's swap hold could be short if the close table were read after the END
      - minor
