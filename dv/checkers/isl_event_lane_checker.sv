@@ -70,7 +70,8 @@ module isl_event_lane_out_checker (
     input logic [             `ISL_EVL_SOURCES-1:0] drop_pulse,
     input logic [             `ISL_EVL_SOURCES-1:0] late_pulse,
     input logic [                  `ISL_TIME_W-1:0] bound_time,
-    input logic [             `ISL_EVL_SOURCES-1:0] m_rel_valid
+    input logic [             `ISL_EVL_SOURCES-1:0] m_rel_valid,
+    input logic [           2*`ISL_EVL_SOURCES-1:0] held
 );
 
   localparam S = `ISL_EVL_SOURCES;
@@ -250,6 +251,11 @@ module isl_event_lane_out_checker (
   logic                   ahead;
   logic [EW-1:0]          slot_word;
 
+  // A frame end held for its row stops every higher key, which the hold
+  // checker covers, so the rule is not applied to a decision cycle with a hold.
+  logic                   held_past1;
+  logic                   held_past2;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 32'd0;
@@ -258,6 +264,8 @@ module isl_event_lane_out_checker (
     end
     bound_past1 <= bound_time;
     bound_past2 <= bound_past1;
+    held_past1  <= |held;
+    held_past2  <= held_past1;
   end
 
   int shown_count[S];
@@ -289,7 +297,7 @@ module isl_event_lane_out_checker (
   end
 
   a_due_leaves :
-  assert property (@(posedge clk) disable iff (!rst_n || cycle < 32'd6) due_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || cycle < 32'd6) held_past2 || due_ok)
   else $error("lane held a due event while no event ahead of it left");
 
 endmodule
