@@ -336,12 +336,6 @@ which gives each side of its ports half of the period.
   combinational path through two units is not timed by any run. The clock
   crossings sit in the top level, which has not been laid out, so their
   one-period bounds have not been checked in a layout.
-- The event lane releases nothing in its first three cycles after reset, so
-  an event that arrives in the first cycle after reset and is due at once is
-  presented later than the cycle `c + 3` that the specification gives. The
-  event lane's due proof found this with its harness allowing that arrival,
-  and the committed harness excludes it. The specification names no warm-up
-  for the release rule.
 - Formal proofs cover the receive FIFO, the record lane, the trigger
   sequencer's stage chain, the capture packer and the event lane, all bounded.
   The event lane proofs run with two of its five sources delivering, because
