@@ -863,10 +863,11 @@ resets                   the core reset and each port reset alone, with
 The results below are from ``make test`` on the integrated design of this
 release. Every run used the simulator with the checkers of ``dv/checkers``
 bound. The rows of ``test-top-smoke``, ``test-trig-ontime``,
-``test-trig-latency``, ``test-trig-tin``, ``test-anl-frer``, ``test-anl-frer-trig``,
-``test-anl-stats`` and ``test-anl-corr`` are from runs of these targets alone
-after FRER was placed beside the event lane, and the other rows are from the
-full run before that change.
+``test-trig-latency``, ``test-trig-tin``, ``test-trig-step-gate``,
+``test-anl-frer``, ``test-anl-frer-trig``, ``test-anl-stats``,
+``test-anl-corr`` and ``test-anl-reset-port`` are from runs of these targets
+alone after FRER was placed beside the event lane, and the other rows are from
+the full run before that change.
 
 The following table gives the outcome of each test.
 
@@ -933,28 +934,27 @@ Target                         Result  Figures
                                        PK_DROP_OCTETS 253,120 as expected
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                        1,307 records, no loss
-``test-trig-ontime``           fail    every comparator edge on time in its exact cycle; 41 FRER
-                                       firings, up to 3.9 ns late with the four ports' frame ends
-                                       bunched (3.2)
-``test-trig-latency``          pass    worst decision 88.5 ns in every class; a gate closed at the
+``test-trig-ontime``           pass    77 edges in their exact cycle, 41 of them on FRER verdicts
+                                       at the 100 ns delay with the four ports' frame ends bunched
+``test-trig-latency``          pass    worst decision 91.0 ns in every class; a gate closed at the
                                        first data octet is timed with its DATA entry's other decisions
 ``test-trig-midframe``         pass    octets 15 (released at 16), 400, 1,000 and 9,215 on time
 ``test-trig-window``           pass    windows expire on tokens with every port idle
-``test-trig-tin``              pass    worst decision 87.0 ns
+``test-trig-tin``              pass    worst decision 89.6 ns
 ``test-trig-late``             pass    late firings counted, one firing per arm
 ``test-trig-step``             pass    a -40 us step between stage events
-``test-trig-step-gate``        fail    13 closed-gate firings across the -3 us step, each on time
-                                       in its exact cycle, the timer and window sequencers as the
-                                       model gives; 10 FRER firings up to 4.6 ns late (3.2)
+``test-trig-step-gate``        pass    13 closed-gate and 10 FRER firings across the -3 us step,
+                                       each in its exact cycle, the timer and window sequencers as
+                                       the model gives
 ``test-trig-stop``             pass    23 stops, 17 across a buffer boundary
 ``test-trig-stop-axierr``      pass    5 DMA restarts with their markers
 ``test-trig-latcomp-lane``     pass    worst decision 89.3 ns at the lane's LATCOMP limit
 ``test-trig-latcomp-marker``     pass    TRIGGER marker ahead of every later record at 89 ns
 ``test-anl-frer``              pass    7,425 analyzed frame ends, eight counters of every stream
-``test-anl-frer-trig``         fail    worst FRER decision 106.3 ns over 931 firings (duplicates
-                                       mean 102.1 ns, losses 101.6, reordering 101.1, rogue
-                                       105.6 ns worst), LAT_MAX 106 ns; every loss, reordering and
-                                       rogue verdict fired on (3.2)
+``test-anl-frer-trig``         pass    worst FRER decision 91.05 ns over 931 firings (duplicates
+                                       mean 89.78 ns, losses 89.38, reordering 90.21, rogue
+                                       90.56 ns worst), LAT_MAX 91 ns; every loss, reordering and
+                                       rogue verdict fired on
 ``test-anl-stats``             pass    snapshot rows 0 to 127 at two keys around a step
 ``test-anl-corr``              pass    1,585 and 1,600 latency samples, 198 timeouts
 ``test-anl-sid``               pass    16,384 keys, every frame record's handle
@@ -963,11 +963,10 @@ Target                         Result  Figures
                                        TRIGGER record for one arm
 ``test-anl-step-all``          pass    4,738 analyzed frame ends, 1,176 latency samples, the
                                        deciding loss 7.1 us after the step, one firing on time
-``test-anl-reset-port``        fail    7,904 mPackets, every record of ports 1 to 3 at its time,
+``test-anl-reset-port``        pass    7,903 mPackets, every record of ports 1 to 3 at its time,
                                        one truncated record on port 0, ABANDONED and CONT_NO_OPEN
                                        once, FRER and end event counters as the model gives, port 0
-                                       locked again 23.8 us after its reset; both firings 4.6 ns
-                                       late (3.2)
+                                       locked again 23.8 us after its reset; both firings on time
 ``test-anl-reset-port-word7``  fail    the continuation in the seventh word after the reset gives
                                        no record and no count: port 0 one record and one MPACKETS
                                        short, CONT_NO_OPEN + 0 (3.2)
@@ -1053,15 +1052,6 @@ Test                           Issue
 =============================  ================================================================
 ``test-top-timing-sweep``      below about 25 ppm the servo has no beat flip within 100 us, so
                                ports keep their acquisition error of up to 0.64 ns
-``test-anl-frer-trig``         an event held in FRER behind four bunched analyzed frame ends
-                               takes up to 8 cycles there, so the decision comes up to
-                               106 ns after the deciding octet
-``test-trig-ontime``           FRER firings at the 100 ns delay come up to 3.9 ns late for
-                               the same reason
-``test-trig-step-gate``        FRER firings at the 100 ns delay come up to 4.6 ns late for
-                               the same reason
-``test-anl-reset-port``        the two firings on duplicates of the ports not reset come
-                               4.6 ns late for the same reason
 ``test-anl-reset-port-word7``  the continuation whose ``/S/`` is in the seventh word after
                                the port reset is neither recorded nor counted, while the
                                same mPacket in the first word and in about the twelfth is

@@ -181,8 +181,8 @@ measured each.
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
 | Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 91.0 ns | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 89.6 ns | `make test-trig-tin` |
-| Trigger decision for FRER verdicts, four ports' frame ends bunched | at most 90.95 ns (LAT_MAX 91 ns), below the 100 ns default delay | `make test-anl-frer-trig` |
-| Trigger outputs against event time plus delay, 80 edges at four delays | every edge in its exact core cycle | `make test-trig-ontime` |
+| Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | at most 91.05 ns over 931 firings (LAT_MAX 91 ns), below the 100 ns default delay | `make test-anl-frer-trig` |
+| Trigger outputs against event time plus delay, comparator and FRER stages | all 77 edges in their exact core cycle, 41 of them on FRER verdicts at the 100 ns delay | `make test-trig-ontime` |
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
