@@ -36,7 +36,7 @@ The following table lists the findings of the first review.
      - A stage window expires while its event is still in FRER
      - serious
      - The event-lane watermark travels as a token through FRER
-     - ``unit/trigger_seq`` (window edges on tokens), ``unit/frer`` (token order), ``trig/window``
+     - ``unit/trigger_seq`` (window edges on tokens), ``trig/window``. FRER no longer carries the token, since it lies beside the lane
    * - DR-03
      - One unmatched frame blocks the correlator's age FIFO
      - serious
@@ -71,7 +71,7 @@ The following table lists the findings of the first review.
      - FRER forwarding misses non-adjacent updates and software writes
      - serious
      - Every read compares against every update up to its write-back
-     - ``unit/frer`` (replicas at every issue spacing from 1 to 12, clears meeting updates)
+     - ``unit/frer_counts`` (back-to-back counter updates of one stream at every spacing) and ``unit/frer_beside`` (replicas in one and in consecutive batches, commands meeting updates of their stream). The state is no longer forwarded by issue spacing, since the verdict stages take it from the row table
    * - DR-10
      - A one-sided reset of the receive FIFO replays stale words
      - serious
@@ -81,7 +81,7 @@ The following table lists the findings of the first review.
      - FRER overloads with bunched events
      - serious
      - Reads on demand every cycle with a write-back buffer
-     - ``unit/frer`` (four frame ends in one cycle, 8 cycles for the fourth), ``trig/latency`` (decision latency under load), ``anl/frer-trig`` (every kind of FRER verdict with four ports' frame ends bunched, each decision against 100 ns), ``trig/ontime`` (FRER stages at the 100 ns delay, every edge in its exact cycle)
+     - ``unit/frer_beside`` (four ports' frame ends with replicas in one batch, every verdict two cycles after the batch), ``trig/latency`` (decision latency under load), ``anl/frer-trig`` (every kind of FRER verdict with four ports' frame ends bunched, each decision against 100 ns), ``trig/ontime`` (FRER stages at the 100 ns delay, every edge in its exact cycle)
    * - DR-12
      - Time sync misses 1.0 ns at small frequency offsets
      - serious
@@ -185,12 +185,12 @@ The following table lists the findings of the third review.
      - FRER forwarding has no source four issues ahead
      - moderate
      - None needed in the RTL, which forwards from that stage. The specification named the stages one step early and is corrected
-     - ``unit/frer`` (every issue spacing from 1 to 12)
+     - ``unit/frer_counts`` (counter updates at every spacing). The FRER unit with the event queue, whose stages the case named, is removed
    * - R3-7
      - A replacing watermark token in FRER can leave ahead of an older event
      - moderate
      - None needed in the RTL, where the token keeps its own position. The specification is corrected
-     - ``unit/frer`` (eight tokens waiting behind held frame ends)
+     - No longer arises. FRER holds no events or tokens since it lies beside the lane
    * - R3-8
      - The record does not carry the time left in the gate window
      - moderate
@@ -200,7 +200,7 @@ The following table lists the findings of the third review.
      - Per-stream counters exist only for R-TAG frames with a good FCS
      - moderate
      - FRER counts FRAMES and OCTETS of every frame end with a stream handle
-     - ``unit/frer`` (count-only frame ends)
+     - ``unit/frer_beside`` (frame ends with a handle and no R-TAG or a bad FCS, checked as count requests) and ``unit/frer_counts``
    * - R3-10
      - The gate mirror's swap hold could be short if the close table were read after the END
      - minor
@@ -258,8 +258,8 @@ closed in the specification and the RTL.
 
 The following table lists the findings of the review of the changed FRER and
 event-lane plan. A test marked as not written is planned with the RTL of that
-plan whose unit is not yet built. The verdict stages are built and tested
-alone, and the rest of the plan is not built.
+plan whose unit is not yet built. The FRER unit beside the lane is built,
+tested alone and wired into the analysis block.
 
 .. list-table::
    :header-rows: 1
@@ -274,37 +274,37 @@ alone, and the rest of the plan is not built.
      - A frame of the batch ahead fills a hole in the row, or the base lies more than 128 beyond ``R``, and the next frame of the stream is given a LOST verdict that its counter does not count
      - serious
      - V1 masks the positions of every predecessor of the stream in the lost terms and counts the range beyond the window from ``max(o + 1, b - 127)`` for the origin ``o`` and base ``b``. C1 counts with the same conditions. The per-predecessor correction that was proposed is not needed, because a masked predecessor that did not pass carries a received number or lies outside the range
-     - ``unit/frer_verdict`` (both worked cases, in consecutive batches and one batch apart, and random batches against the model, with the lost count of every frame). The verdict stages are not yet joined to the FRER unit
+     - ``unit/frer_verdict`` (both worked cases, in consecutive batches and one batch apart, and random batches against the model, with the lost count of every frame), and ``unit/frer_beside`` with the verdict stages inside the unit
    * - FR-02
      - A hint takes over an entry whose read is still outstanding, and the late read data overwrite another stream's row, which is later written to that stream's address
      - serious
      - An entry is pinned while its read is queued or in flight. The read queue and the read data carry the entry and the handle, and data for an entry that holds another stream are discarded
-     - Not written. Planned: ``unit/frer`` with runts on new handles at four ports and a full write-back buffer
+     - ``unit/frer_beside`` (random lane traffic with hints, frame ends with no hint and commands, the checker's rule that read data go only into the entry that waits for them). Runts on new handles at four ports and a full write-back buffer are not run as directed cases
    * - FR-03
      - Four changed rows are evicted into a write-back buffer with room for two, and a changed row is lost
      - moderate
      - A changed row is evicted only while the buffer has a place for it after the other evictions of the cycle, and unchanged rows are evicted first. Otherwise the hint is dropped, and the frame end is looked up at its arrival or counted in OVERFLOW
-     - Not written. Planned: ``unit/frer`` with the buffer held full
+     - ``unit/frer_beside`` with 48 streams against 32 entries, and the checker's rule that every dirty victim gets a place. The buffer held full is not run as a directed case
    * - FR-04
      - A hint and a lane arrival of one stream in one cycle take two entries, and a frame end whose hint was dropped has no handle to look up
      - moderate
      - The lane's arrival register carries the handle, and the hints and arrivals of a cycle are looked up in one step in which one handle gets one entry
-     - Not written. Planned: ``unit/frer`` with a frame end arriving in the cycle of its own hint and a runt between frames
+     - ``unit/frer_beside`` (hints before, in and after the cycle of their frame end's arrival, frame ends with no hint, replicas on two ports in one cycle, and the checker's rule of one entry per handle). A runt between frames is not run
    * - FR-05
      - A hint chooses as its victim the entry that another hint of the same cycle hits
      - moderate
      - Every entry that a hint, an arrival, stage G or the command hits in a cycle counts as pinned before victims are chosen
-     - Not written. Planned: ``unit/frer`` with a full table of unpinned rows
+     - ``unit/frer_beside`` with 48 streams against 32 entries and the checker's rule of one entry per handle
    * - FR-06
      - A frame end that arrives during the clearing walk and leaves after it is decided on a side-array entry without a row
      - moderate
      - The side array holds a code per event (analyzed, not analyzed, skipped, overflow), and G decides from it. FRER sets ``row_ok`` for every arrival during the walk, so the lane needs no other signal
-     - Not written. Planned: ``unit/frer`` with frame ends arriving in the last cycles of the walk
+     - ``unit/frer_beside`` (frame ends arriving in the last 60 cycles of the walk after reset and after a reset in traffic, SKIPPED checked)
    * - FR-07
      - A frame end that gets no row-table entry is never released, and the lane stops
      - moderate
      - FRER sets ``row_ok`` with the code overflow, and the frame end is counted in OVERFLOW. The microarchitecture and the specification now agree
-     - Not written. Planned: ``unit/frer`` and ``unit/event_lane`` with a table full of pinned entries
+     - ``unit/frer_beside`` (a lane that holds every event while frame ends of 200 new streams arrive with no hint: frame ends with the code overflow are released, OVERFLOW counts them and the lane drains). ``unit/event_lane`` with a table full of pinned entries is not run
    * - FR-08
      - A SET_TIMEOUT in the batch ahead is not seen by the timeout compare of the next frame of its stream
      - moderate
@@ -314,7 +314,7 @@ alone, and the rest of the plan is not built.
      - The fourth port's read has no cycle to spare, so one arrival read or command read holds a frame end, and five due events then give a wait of two cycles (93.6 ns)
      - moderate
      - Hints are also taken from the stream table's response, a cycle ahead of the parser result. A read issues in its lookup cycle, arrival reads go first and the command's read last, and a read never waits for the write-back buffer. One cycle is to spare
-     - Not measured. The lane wait must be measured again with the hold, in ``trig/latency`` and ``make test-anl-frer-trig``
+     - ``make test-anl-frer-trig`` with FRER beside the lane and the lane's hold measures the worst FRER decision at 90.95 ns with the frame ends of four ports bunched, which is the decision of an event with no wait. ``trig/latency`` is not yet run again with the hold
    * - FR-10
      - The marker-order limit of 111 ns does not follow from the cycles counted, so a record at a LATCOMP of 104 to 111 ns can pass its TRIGGER marker
      - moderate
@@ -324,12 +324,12 @@ alone, and the rest of the plan is not built.
      - A lane queue entry released and refilled in one cycle lets the new frame end leave on its predecessor's ``row_ok``
      - moderate
      - The lane keeps an age bit per queue entry and holds an analyzed frame end in the cycle after its arrival. FRER's set for the arrival wins over the clear for the release
-     - Not written. Planned: ``unit/event_lane`` with a full queue refilled in its release cycle
+     - ``unit/event_lane`` leaves the old ``row_ok`` set in half of the released entries until the next arrival there and checks that no analyzed frame end leaves in the cycle after its arrival or before its ``row_ok``. A full queue takes no event in its release cycle, so an entry is refilled one cycle later at the earliest, which the full-queue rounds of the same test do behind a held frame end
    * - FR-12
      - The request-queue room check at V2 ignores the requests in C1 and C2, so 38 requests can land in 32 places
      - minor
      - The room counts the requests still in C1 and C2
-     - Not written. Planned: ``unit/frer`` at overload with three full batches in a row
+     - ``unit/frer_counts`` claims room for batches of up to six requests one to six cycles ahead of them, at rates past what the pipeline sustains, and its checker asserts that no claim exceeds the room and no request is dropped at the queue. The room is not yet tested with stage G, which is not built
    * - FR-13
      - The worked wrap case gives wrong sequence numbers for the positions that leave
      - minor

@@ -3630,8 +3630,12 @@ the header parser, the gate mirror and the preemption tracker, and turns them
 into events. An event names one instant, the time of the octet that decided it,
 and the decisions made there. Four trigger inputs give events of their own.
 The event lane orders the events of the four ports and the trigger inputs by
-time and hands them, with a watermark token, to the FRER stage and the trigger
-sequencers.
+time and hands them, with a watermark token, to the trigger sequencers, the
+statistics unit and the latency correlator in the same cycle. FRER (section
+20) lies beside the lane. It prefetches the rows of analyzed frame ends while
+they wait in the lane, holds them there until the reads of their rows have
+issued, and gives the sequencers a verdict for every analyzed frame end two
+cycles after the lane presents it.
 
 18.2 Event Builder
 ------------------
@@ -3769,10 +3773,28 @@ keys at or below the bound among all queued events, so the output never
 decreases in key. An event released in cycle ``d`` is presented in cycle
 ``d + 2``. An event of time ``t`` is therefore presented in cycle ``c + 3``
 when it arrived no later than cycle ``c``. It waits longer only while more
-than five events of lower or equal key are due, or while two events of its
-own source with lower keys leave. When the lag is lowered, every event that
-falls due at once leaves at up to five per cycle, so the wait rises for a
-while (16 cycles were measured after a 50 ns step at line rate).
+than five events of lower or equal key are due, while two events of its own
+source with lower keys leave, or while another source holds three or more
+due events of lower key, of which only two can leave in the cycle. When the
+lag is lowered, every event that falls due at once leaves at up to five per
+cycle, so the wait rises for a while (16 cycles were measured after a 50 ns
+step at line rate).
+
+The lane releases nothing in the first three cycles after the core reset
+ends, while its bound is first formed, so an event that is due in those
+cycles is presented in the sixth cycle after the reset at the earliest.
+The first bound after the reset is formed from the lag at reset only when the
+reset lasts at least two cycles, which the reset synchronizer's three cycles
+give.
+
+An analyzed frame end (section 20.2.1) needs its stream's row in FRER. It is
+held while the ``row_ok`` bit of its queue entry is clear, and in the cycle
+after its arrival whatever that bit holds, because the bit can still carry the
+value left by the entry's previous event. While a candidate is held, no event
+of a higher key leaves, so the output stays in key order. An analyzed frame end
+therefore leaves no earlier than two cycles after its arrival, and the cycles
+it is held count as wait for it and for every event of a higher key that is
+due.
 
 18.4.3 Late events
 ~~~~~~~~~~~~~~~~~~
@@ -3789,7 +3811,8 @@ A late event has its time raised to ``B``. An event whose time, after that
 step, lies below the newest event still queued from its own source is raised
 to that event's time. A port gives such an event when a raised LATCOMP takes
 effect. Both kinds carry ``ISL_EV_LATE`` and are counted in EVL_LATE. A late
-event is presented in cycle ``b + 3`` when nothing of lower key waits. Its
+event is presented in cycle ``b + 3`` when nothing of lower key waits, and a
+late analyzed frame end in cycle ``b + 4`` or later, as its ``row_ok`` allows. Its
 raised time is at or above every key already released and every key queued
 ahead of it in its source, so the output stays in order.
 
@@ -3808,8 +3831,10 @@ flight.
 18.4.5 Output interface
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The following table lists the lane's output, which the FRER stage takes and
-gives out unchanged in form. The interface has no backpressure.
+The following table lists the lane's output, which the trigger sequencers,
+the statistics unit, the latency correlator and FRER take in the same cycle.
+The interface has no backpressure. ``ISL_EV_FRER`` is 0 in every lane event,
+because the verdicts reach the sequencers on a bus of their own (section 19).
 
 =================  ======  ==================================================
 Signal             Width   Description
@@ -3822,6 +3847,34 @@ Signal             Width   Description
 =================  ======  ==================================================
 
 A trigger-input event carries only the common part, and its end payload is 0.
+
+The lane also tells FRER which queue entry every event takes and leaves, so
+that FRER can fetch the rows of analyzed frame ends while they wait. The
+following table lists these signals. Every output is a flop. An arrival is
+given in the cycle after the queue takes the event, and a release in the
+cycle after the release decision, one cycle ahead of the event's slot on
+``m_ev_*``.
+
+==================  ======  ==================================================
+Signal              Width   Description
+==================  ======  ==================================================
+``m_arr_valid``     5       source ``k`` took an event (a dropped event gives
+                            none)
+``m_arr_index``     5x5     queue entry of that event
+``m_arr_row``       5       the event is an analyzed frame end (20.2.1), never
+                            set for the trigger inputs
+``m_arr_handle``    5x12    ``ISL_PH_HANDLE`` of the event, 0 for the trigger
+                            inputs
+``m_rel_valid``     5       output slot ``j`` of the next cycle's batch is
+                            filled, slots filled from slot 0
+``m_rel_source``    5x3     source of slot ``j``
+``m_rel_index``     5x5     queue entry of slot ``j``
+``s_row_ok``        5x32    input, bit ``32k + i`` set lets the analyzed frame
+                            end in entry ``i`` of source ``k`` leave
+==================  ======  ==================================================
+
+A full queue takes no event in a cycle in which it releases one, so an entry
+released in one cycle is refilled in the next cycle at the earliest.
 
 18.4.6 Constants
 ~~~~~~~~~~~~~~~~
@@ -3879,31 +3932,26 @@ every event of the budget is on time.
 18.5.2 Event to trigger decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sequencer decides at most ``L_evt + LATCOMP + 2.56 x (7 + F + W)`` ns
-after the event's time, where LATCOMP is the largest of the four ports, ``F``
-is the FRER delay in cycles and ``W`` the lane wait in cycles. The 7 cycles are
-the quantization of ``c`` (one), the lane output (three) and the sequencer
-(three). ``F`` is 1 for an event that FRER passes without a read, 5 for an
-analyzed frame end and for the events behind it, and up to 8 when frame ends
-of several ports arrive together (section 20.4.4).
+The sequencer decides at most ``L_evt + LATCOMP + 2.56 x (9 + W)`` ns after
+the event's time, where LATCOMP is the largest of the four ports and ``W`` the
+lane wait in cycles. The 9 cycles are the quantization of ``c`` (one), the lane
+output (three) and the sequencer (five). FRER gives its verdicts beside the
+lane and adds no cycle, so the bound holds for every event class, analyzed
+frame ends included.
 
-The following table gives the decision latency with LATCOMP at 0. The wait is
-the largest measured at line rate with four ports of 64-octet frames and a
-decision in every entry, and with mixed lengths.
+The following table gives the decision latency with LATCOMP at 0.
 
-==============================================  ===  ===  ==========
-Case                                            F    W    ns
-==============================================  ===  ===  ==========
-event passed by FRER in one cycle               1    0    88.48
-event passed by FRER in one cycle, waiting      1    1    91.04
-analyzed frame end, or an event behind it       5    0    98.72
-frame ends of several ports together            8    0    106.40
-==============================================  ===  ===  ==========
+==============================================  ===  ==========
+Case                                            W    ns
+==============================================  ===  ==========
+event presented with no wait                    0    91.04
+event that waits one cycle in the lane          1    93.60
+event that waits two cycles in the lane         2    96.16
+==============================================  ===  ==========
 
-The default trigger delay of 100 ns is met for every event that FRER passes in
-one cycle while LATCOMP stays at or below 8.9 ns. An analyzed frame end meets
-it only without a wait and with LATCOMP at or below 1.2 ns, and bunched frame
-ends are decided up to 6.4 ns late. Those firings are late firings (19.2.5).
+The default trigger delay of 100 ns is met while LATCOMP stays at or below
+8.9 ns for an event that does not wait, and at or below 6.4 ns for one that
+waits one cycle. Later decisions are late firings (19.2.5).
 
 18.6 TRIGGER Marker Order
 -------------------------
@@ -3912,15 +3960,18 @@ No record at or after a trigger's time may reach the capture packer ahead of
 its TRIGGER marker. A record of time ``t`` is presented no earlier than the
 cycle whose ``core_time`` is ``t + D_rec + 12.8`` ns (the five-cycle delay of
 the record lane). A trigger decided on an event of time ``t`` reaches the
-packer no later than ``t + L_evt + LATCOMP + 2.56 x (10 + F + W)`` ns, with
-one cycle for the notice and LATCOMP the largest of the four ports. A late
-event adds no time, because its raised time lies at or above the bound. The
-rule holds when
+packer no later than ``t + L_evt + LATCOMP + 2.56 x (13 + W)`` ns, where
+LATCOMP is the largest of the four ports and ``W`` the lane wait in cycles.
+The 13 cycles are the quantization of ``c`` (one), the lane output (three),
+the sequencers up to the first cycle of the notice (six) and the wait of a
+notice behind the notices of other sequencers (three). This holds for every
+event class, FRER verdicts included. A late event adds no time, because its
+raised time lies at or above the bound. The rule holds when
 
-``LATCOMP <= D_rec - L_evt - 12.8 - 2.56 x (F + W - 2)`` ns.
+``LATCOMP <= D_rec + 12.8 - L_evt - 2.56 x (13 + W)`` ns.
 
 ``D_rec`` is 192 ns, so the marker order holds while LATCOMP stays at or below
-93 ns for ``F`` up to 8 and ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
+100.9 ns for ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
 wait to every record, 245 octets per port at the worst record rate of
 30.6 Gb/s, which the 32 KiB record buffer absorbs.
 
@@ -4005,7 +4056,7 @@ CLASS  Name     Event field     Port mask applied
 0      CMP      ``EV_CMP``      yes
 1      PRE      ``EV_PRE``      yes
 2      GATE     ``EV_GATE``     yes
-3      FRER     ``EV_FRER``     yes
+3      FRER     FRER verdict    yes
 4      ERR      ``EV_ERR``      yes
 5      TIN      ``EV_TIN``      no, trigger inputs have no receive port
 6, 7   none     --              the stage never matches
@@ -4015,6 +4066,12 @@ An event matches a stage when it is not a watermark item, its port is set in
 the stage's port mask (except for TIN), and the class field ANDed with the
 stage's MASK is not zero. Fields narrower than 16 bits are tested against the
 low bits of MASK.
+
+The FRER verdict of an event is not carried in the lane event, whose
+``EV_FRER`` field the unit ignores. FRER gives it on ``s_vd_valid`` and
+``s_vd_kinds`` in the second cycle after the lane presents the batch, one bit
+of ``s_vd_valid`` and four bits of ``s_vd_kinds`` (in ``EV_FRER`` order) per
+slot. A slot whose ``s_vd_valid`` bit is clear has the verdict 0.
 
 A stage counts matching events. The event whose count reaches the stage's
 threshold (COUNT, where 0 counts as 1) completes the stage. The sequencer then
@@ -4060,8 +4117,8 @@ The fire time is ``F = t + DELAY`` in monotonic time, with ``t`` the time of
 the completing event and DELAY in whole ns (reset value 100). The sequencer
 disarms at the completing event, so it fires at most once per arm.
 
-The decision cycle is the third core cycle after the cycle in which the event
-is presented. In that cycle ``F`` is first compared with ``core_time``.
+The decision cycle is the fifth core cycle after the cycle in which the lane
+presents the event. In that cycle ``F`` is first compared with ``core_time``.
 ``trig_out[i]`` is asserted from the first cycle after the decision cycle whose
 ``core_time`` is at or after ``F``, for WIDTH cycles (0 counts as 1). The
 comparison uses ``core_time`` plus the nominal period of 2.56 ns, so the edge
@@ -4073,9 +4130,9 @@ slew moves the edge by at most the slew's change of one period.
 
 A firing is late when ``core_time`` in its decision cycle is already at or
 after ``F``. ``trig_out[i]`` is then asserted in the next cycle, the notice has
-its late flag set, and LATE counts it. With DELAY at 100 ns, no firing on an
-event that FRER passes in one cycle is late while the largest LATCOMP stays at
-or below 8.9 ns (section 18.5.2).
+its late flag set, and LATE counts it. With DELAY at 100 ns, no firing is late
+while the largest LATCOMP stays at or below 8.9 ns and the deciding event does
+not wait in the lane (section 18.5.2).
 
 LAT_MAX holds the largest decision latency seen, which is ``core_time`` in the
 decision cycle minus the event time, in whole ns rounded down, taken over every
@@ -4086,7 +4143,7 @@ event (not watermark items) that the unit processes. It saturates at
 ~~~~~~~~~~~~~~
 
 Every firing gives one notice on ``m_fire_*``, first presented in the cycle
-after the decision cycle, four cycles after the event was presented. Notices
+after the decision cycle, six cycles after the lane presented the event. Notices
 waiting in the same cycle leave one per cycle, earliest event time first and
 the lower sequencer first on equal times, so a notice waits at most three more
 cycles.
@@ -4113,6 +4170,12 @@ cycle's batch: the events ahead of that event use the previous values. An apply
 that arrives before the previous one has become active replaces it. After reset
 the unit behaves as though an apply with key 0 were pending. POST_COUNT is not
 shadowed and drives ``cfg_post_count`` from the cycle after the write.
+
+An apply takes the shadow copies as they are in the cycle of ``cfg_apply`` and
+is seen by the events that the lane presents in that cycle and later. A write
+to the unit that arrives in the cycle of ``cfg_apply`` or in the cycle after it
+is executed and acknowledged up to two cycles later, so it is never part of that
+apply. Reads are never held.
 
 19.4 Reset
 ----------
@@ -4215,9 +4278,9 @@ Word    Bits     Content
 19.6.2 Notice latency
 ~~~~~~~~~~~~~~~~~~~~~
 
-A notice reaches the packer four core cycles after its deciding event enters the
-sequencers, plus up to three cycles when several sequencers decide together.
-The FRER stage (section 20) lies between the event lane and the sequencers.
+A notice reaches the packer six core cycles after the lane presents its
+deciding event, plus up to three cycles when several sequencers decide
+together.
 The packer takes it into an eight-entry queue in the cycle it is presented,
 and compares the queue head with the item in its intake stage in the next
 cycle. Up to eight notices wait for their place. A notice that finds the queue
@@ -4273,30 +4336,31 @@ event lane latency plus the notice latency of 7.2.
 -----------
 
 ``isl_frer`` runs the IEEE 802.1CB vector recovery algorithm for 4,096 streams
-on the event lane, between the lane and the trigger sequencers, on the core
-clock. It does not discard frames. It counts, for every stream, the frames and
-octets that the stream carries, the frames that a recovery function would
-pass, and the duplicates, losses, reordered frames, rogue frames and resets it
-sees. It marks each analyzed frame end with the verdict for its frame so that a
-trigger can fire on it.
+beside the event lane, on the core clock. It does not discard frames and holds
+no events. It counts, for every stream, the frames and octets that the stream
+carries, the frames that a recovery function would pass, and the duplicates,
+losses, reordered frames, rogue frames and resets it sees. It gives the trigger
+sequencers a verdict for every analyzed frame end of a lane batch, two cycles
+after the lane presents the batch, so that a trigger can fire on it.
 
-Every event that enters the unit leaves it exactly once, in the order in which
-it entered, with the FRER field (``ISL_EV_FRER``) filled in. Every frame end
-that carries a stream handle updates the counters of its stream. A frame end
-that also carries an R-TAG and a good FCS is analyzed: it runs the recovery and
-waits for its verdict. All other events pass through the same queue without a
-read. The lane's watermark token travels with the events and never leaves
-ahead of an event that entered before it.
+The unit reads the state of every stream that an analyzed frame end will need
+while the frame end still waits in the lane. Hints come from the stream table
+responses and the parser results of the four ports, and from the lane's
+arrivals. The rows are held in a row table of 32 entries. The lane holds an
+analyzed frame end until the unit reports, through a row-ready flag per lane
+queue entry, that the read of its row has issued. When the lane releases a
+batch, stage G takes the rows of its analyzed frame ends from the table, and
+stages V1 and V2 decide the verdicts and the new rows of the whole batch as
+though its frame ends were applied one by one in slot order. The new rows are
+written back into the table.
 
-Each stream has one row in a state memory and one row in a counter memory. The
-two are single-port memories of 4,096 rows, addressed by the stream handle and
-always read and written together. A frame end with a handle reads both rows,
-updates them in a six-stage pipeline and writes them back through a write-back
-buffer. Reads are issued on demand, one per cycle. Writes drain from the
-buffer into cycles in which no read is issued. Every row that the pipeline
-uses is forwarded from the youngest earlier update of the same stream,
-wherever that update is, so any sequence of frames and software commands on
-one stream is applied exactly in order.
+Each stream has one row in a state memory and one row in a counter memory.
+Both are single-port memories of 4,096 rows with their own address and
+enable. State rows move between the row table and the state memory through an
+eight-row write-back buffer. The counts of every counted frame end and the
+counter part of every command are applied later, in lane order, by the counter
+pipeline (20.4.1). Any sequence of frames and software commands on one stream
+is therefore applied exactly in order.
 
 20.2 Events
 -----------
@@ -4317,15 +4381,17 @@ only FRAMES, OCTETS and UPDATED of its stream (20.3.4). It leaves the recovery
 state unchanged and is not held for a verdict.
 
 Every other event, including header events and frame ends without a handle,
-passes without a read. Every event that is not analyzed leaves with the FRER
-field zero. The global counts in section 20.5.1 record why a frame end was not
-analyzed.
+is neither counted nor analyzed. An analyzed frame end that arrived in the lane
+during the walk (20.6.3), or that found no row-table entry (20.4.5), is not
+analyzed either and gives no count request. The global counts in section 20.5.1
+record why a frame end was not analyzed.
 
 20.2.2 Verdict
 ~~~~~~~~~~~~~~
 
-The FRER field of an analyzed frame end holds the following bits. At most one
-of DUPLICATE, OUT_OF_ORDER and ROGUE is set. LOST can be set only alone.
+The verdict of an analyzed frame end (``m_vd_kinds``, four bits per slot)
+holds the following bits. At most one of DUPLICATE, OUT_OF_ORDER and ROGUE is
+set. LOST can be set only alone.
 
 ===  ============  =====================================================
 Bit  Name          Set when
@@ -4337,29 +4403,47 @@ Bit  Name          Set when
 ===  ============  =====================================================
 
 A frame taken by take-any, or one that advances the window by exactly one with
-nothing lost, leaves with the field zero. The FRER field of every event that
-enters the unit is overwritten.
+nothing lost, has a zero verdict. ``m_vd_valid`` is set for a slot only when it
+held an analyzed frame end with a row. Every other slot has no verdict, and its
+``m_vd_kinds`` bits are 0.
 
-20.2.3 Order and watermark
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+20.2.3 Lane interface
+~~~~~~~~~~~~~~~~~~~~~
 
-Events leave in the order in which they entered, up to five in a cycle. An
-analyzed frame end holds back itself and every later event until its verdict
-is known. A frame end that is only counted holds back nothing.
+The lane reports every event that one of its five queues takes
+(``s_arr_*``: queue index, handle, and whether it is an analyzed frame end) and
+every event that it releases into a batch slot (``s_rel_*``: source and queue
+index). Both are seen one cycle after the lane registers them. A batch is
+presented on ``s_ev_*`` in the cycle after its releases are seen, with slot
+``k`` holding the event released into slot ``k``. The unit keeps one of the
+following codes for each of the 160 lane queue entries.
 
-A watermark token is kept with its position, which is the position of the next
-event to enter after it. It leaves in the first cycle in which every event
-that entered before it has left, and it is placed after that cycle's events,
-which may include events that entered after it. When several tokens can leave
-in one cycle, only the latest leaves. Up to eight tokens wait.
+============  ================================================================
+Code          Event
+============  ================================================================
+row           analyzed frame end with a row-table entry
+none          any other event outside the walk
+skipped       any event that arrived while the walk ran
+overflow      analyzed frame end that found no row-table entry
+============  ================================================================
 
-A token can replace the newest waiting token when that token does not leave in
-the same cycle. It does so when the newest token has the same position as the
-arriving one, or when eight tokens wait. The replacing token keeps its own
-time and its own position, so it still waits for every event that entered
-before it, and a token never leaves ahead of an event that entered before it.
-The replaced token never leaves. Tokens arrive in time order, so the bound that
-the replaced token gave is only made later.
+Stage G decides from the code, not from the event's fields, whether a slot is
+analyzed. A slot with the code skipped or overflow is neither analyzed nor
+counted, and is counted in SKIPPED or OVERFLOW when it is a frame end with a
+handle.
+
+``m_row_ok`` bit ``32k + i`` belongs to queue entry ``i`` of source ``k``. It is
+set for an analyzed frame end at the end of the cycle in which the read of its
+row issues, or at the end of its lookup when its row is already in the table or
+its read has already issued, and at once for the codes skipped and overflow.
+The lookup is in the cycle in which the arrival is seen, so the flag is
+visible in the next cycle at the earliest. It is cleared at the end of the cycle in
+which the entry's release is seen. The lane must hold an analyzed frame end
+while its flag is clear, and must not take a flag that is older than the
+event's arrival.
+
+For a batch presented in cycle ``p``, ``m_vd_valid`` and ``m_vd_kinds`` hold the
+verdicts in cycle ``p + 2`` for one cycle. The unit never applies backpressure.
 
 20.3 Recovery
 -------------
@@ -4462,7 +4546,8 @@ copied to the snapshot copies before the frame end is applied. A snapshot read
 (20.5.1) returns the copies when ``UPDATED >= K`` and the live values
 otherwise, so a stream not updated since the key reads its live values. Before
 the first key, snapshot reads return the live values. The key takes effect for
-frame ends that reach stage C from the cycle after the pulse. The statistics
+the requests that reach stage C of the counter pipeline (20.4.1) from the
+cycle after the pulse. The statistics
 unit arms a key before any event at or after it can reach the unit, which the
 lane's lag provides.
 
@@ -4491,109 +4576,134 @@ register, and all of them together, belong to the same update.
 20.4.1 Stages
 ~~~~~~~~~~~~~
 
-Counted frame ends and commands enter one request queue of 32 entries, in the
-order given in 20.4.3. One request is issued per cycle. A request passes the
+The verdict and the new state of an analyzed frame end are decided beside the
+lane, and its counts are applied later by the counter pipeline, which has the
+counter memory to itself. Counted frame ends and the counter part of every
+command enter one request queue of 32 entries, in the order given in 20.4.3.
+A request carries the stream, the frame's time and WIRELEN, its outcome
+(20.3.3) and its lost count. One request is issued per cycle and passes the
 following stages, one per cycle.
 
 =====  =====  =====================================================================
 Cycle  Stage  Work
 =====  =====  =====================================================================
-0      I      issue, read of both memories at the stream handle
+0      I      issue, read of the counter row at the stream handle
 1      R      read data, forwarded from the youngest earlier update (20.4.2)
-2      S      reset timeout, position against the window, new state
-3      P      lost count, verdict written to the event queue
-4      C      counters, snapshot copy, command results
-5      W      finished row held in the stage register, written into the
+2      C      counters, snapshot copy, READ result
+3      W      finished row held in the stage register, written into the
               write-back buffer at the end of the cycle
 =====  =====  =====================================================================
 
-The state part of a row is final at the end of stage S, and the counter part
-at the end of stage C. A frame end that is only counted passes stages S and P
-without a change of state and gives no verdict.
+The counter part of a row is final at the end of stage C. A counted frame end
+that is not analyzed adds only to FRAMES and OCTETS and sets UPDATED. CLEAR
+reads nothing and writes a cleared row. READ and SET_TIMEOUT write nothing
+back.
 
-The write-back buffer holds eight rows. A row for a stream that already waits
-in the buffer replaces it in place, so the buffer holds at most one row per
-stream. In a cycle with no issue the oldest row is written to both memories,
-and it stays in the buffer until the end of that cycle. A request is issued
-only while the rows in the buffer and the requests in stages R to W that will
-write back number fewer than eight, so the buffer never overflows. READ writes
-nothing back.
+The write-back buffer holds eight counter rows. A row for a stream that already
+waits in the buffer replaces it in place, so the buffer holds at most one row
+per stream. In a cycle with no issue the oldest row is written to the counter
+memory, and it stays in the buffer until the end of that cycle. A request is
+issued only while the rows in the buffer and the writing requests in stages R
+to W number fewer than eight, so the buffer never overflows.
 
 20.4.2 Forwarding
 ~~~~~~~~~~~~~~~~~
 
-The row that a request uses is the result of the youngest earlier request to
-the same stream that writes back, or the memory row when there is none. While
-a request B is in stage R, the requests issued one to four cycles before it are
-in stages S, P, C and W, and every older one has entered the buffer or, through
-it, the memory. A row leaves the buffer only in a cycle with no issue, so B's
-read and the buffer together always hold the rows of those older requests.
+The counter row that a request uses is the result of the youngest earlier
+request to the same stream that writes back, or the memory row when there is
+none. While a request B is in stage R, the request issued one cycle before it
+is in stage C and the one issued two cycles before it in stage W, and every
+older one has entered the buffer or, through it, the memory. A row leaves the
+buffer only in a cycle with no issue, so B's read and the buffer together
+always hold the rows of those older requests.
 
-B takes the state in stage R from the youngest request of its stream in stages
-P, C or W, or else from the buffer, or else from the memory. In stage S it
-takes the state of the request issued one cycle before it, then in stage P,
-when that request is of the same stream.
-
-B takes the counters in stage R from the request in stage W, or else from the
-buffer, or else from the memory. In each of its stages S, P and C it takes them
-again from the request in stage W when that request is of the same stream, so
-the updates of the three requests issued just before it are taken as each
-finishes stage C.
+B takes the row in stage R from the request in stage W when it is of the same
+stream, or else from the buffer, or else from the memory. In stage C it takes
+the row again from the request in stage W when that request is of the same
+stream, which is then the request issued one cycle before it.
 
 The following table gives, for an earlier request A of the same stream that
 writes back, where B takes A's update, by the number of cycles between their
 issues.
 
-=======  ===========================  ===========================
-Spacing  State                        Counters
-=======  ===========================  ===========================
-1        in B's stage S, A in P       in B's stage C, A in W
-2        in B's stage R, A in P       in B's stage P, A in W
-3        in B's stage R, A in C       in B's stage S, A in W
-4        in B's stage R, A in W       in B's stage R, A in W
-5+       in B's stage R, buffer       in B's stage R, buffer
-         or memory                    or memory
-=======  ===========================  ===========================
+=======  =================================
+Spacing  Counters
+=======  =================================
+1        in B's stage C, A in W
+2        in B's stage R, A in W
+3+       in B's stage R, buffer or memory
+=======  =================================
 
 Back-to-back updates to one stream need no stall.
 
 20.4.3 Order of requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Counted frame ends are queued in the order in which they enter, slot by slot.
-A command written to CMD is executed in the cycle before its ``rb_ack`` and
-queued after the frame ends that enter in that cycle. It is therefore applied
-after every frame end that entered up to and including that cycle, and before
-every later one. Its result is final, and STATUS.DONE set, five cycles after
-it is issued.
+Counted frame ends are applied in lane order, batch by batch and slot by slot.
+A command accepted from CMD first fetches its stream's row into the row table
+like a hint, and then enters stage V1 as a sixth slot behind the batch that V1
+holds in the first cycle after its row is ready, or alone when the lane
+presents no batch. It is applied after every frame end of that batch and of
+every batch presented before it, and before every later one. The order of a
+command and the frame ends presented between its CMD write and its entry into
+V1 is free, because it depends on when its row is ready. The counter part of a
+command is final when its request leaves stage C, and STATUS.DONE is set from
+the next cycle.
 
 20.4.4 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An analyzed frame end that enters in cycle 0 with nothing ahead of it is
-issued in cycle 1, has its verdict in stage P in cycle 4 and leaves in cycle 5.
-An event that needs no verdict and has nothing ahead of it leaves in cycle 1,
-and this includes a frame end that is only counted.
+The verdicts of a batch presented in cycle ``p`` are given in cycle ``p + 2``
+(20.2.3), at any load. Stage G runs in cycle ``p - 1``, V1 in ``p`` and V2 in
+``p + 1``, and the count requests of the batch reach the request queue in
+cycle ``p + 4``.
 
-Requests are issued one per cycle in queue order, and an event leaves no
-earlier than every analyzed frame end that entered before it. Four analyzed
-frame ends that enter in one cycle are issued in cycles 1 to 4 and leave in
-cycles 5, 6, 7 and 8. A frame end that is only counted also takes an issue
-cycle, so an analyzed frame end queued behind three of them in one cycle also
-leaves in cycle 8, while they leave in cycle 1.
+A hint seen in cycle ``r`` is looked up in ``r + 1``. A read that it queues
+issues in ``r + 2`` at the earliest, and its row is in the row table from
+``r + 4``. The state memory issues one read per cycle, in queue order, and the
+reads of one lookup are queued with arrivals first, then hints in port order
+with the stream table's hint of a port ahead of its parser hint, then the
+command.
 
-The worst latency at line rate is 8 cycles (20.48 ns), for any event. The
-testbench measures it with four ports of 64-octet frames (one frame end per
-port every 10.5 cycles), the four frame ends of each period entering in one
-cycle, every frame end carrying a handle, and a READ command every 37 cycles.
-The request queue then holds at most five entries and the write-back buffer
-two rows, so no issue waits for the buffer.
+Each request reads its counter row and writes it back later through the
+single-port counter memory. A run of requests to different streams therefore
+sustains one request every two cycles once the buffer is full, and one per
+cycle while rows merge in the buffer. Four ports of 64-octet frames bring 0.38
+counted frame ends per cycle. A request waiting in the queue holds back no
+event.
 
-Each request reads its rows and writes them back later through single-port
-memories. A run of requests to different streams therefore sustains one
-request every two cycles once the buffer is full, and one per cycle while rows
-merge in the buffer. Four ports of 64-octet frames bring 0.38 counted frame
-ends per cycle. The event queue holds 32 events.
+20.4.5 Row table and state memory
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row table holds 32 rows with their handles. It is the newest copy of the
+state of every stream it holds, and a row is looked for first in the table,
+then in the state write-back buffer, then in the state memory. The hints of a
+cycle (up to eight) are registered and looked up in the next cycle together
+with the arrivals seen in that cycle (up to five) and a waiting command,
+against the table and against each other, so that one stream gets one entry
+however many of them carry it. A stream that misses takes a new entry, at most four in a cycle, in
+the order of 20.4.4. The row comes from the write-back buffer when the buffer
+holds the stream, which removes it from the buffer, and otherwise from a read
+of the state memory. Read data reach the table two cycles after issue, and
+only the entry that holds the stream and waits for them takes them.
+
+An entry is held, and never replaced, while its row is not yet in the table,
+for eight cycles after its last hint, while a lane queue entry with the code
+row refers to it, while its stream's frame end or command is in stages G to
+V2 or its row is being written back after V2, and while a command waits for
+it. A new entry is taken among one candidate of each group of eight entries,
+chosen in the cycle before among the entries that were not candidates then. A free entry goes first, then one whose row is
+unchanged, then a changed one, and within each of these one not used since
+the use bits were last cleared. The use bits are cleared when every valid
+entry has been used. A changed row is replaced only while the write-back
+buffer has a free place for it. A hint that gets no entry is dropped. An
+arrival that gets none has the code overflow, and a command that gets none
+tries again in the next cycle.
+
+The state write-back buffer holds eight rows, and a row never waits in the
+buffer while its stream is in the table. In a cycle with no read, the buffer
+writes one row to the state memory, and the row leaves the buffer at the end
+of that cycle.
 
 20.5 Registers
 --------------
@@ -4628,23 +4738,26 @@ Offset  Name            Type  Reset         Description
                                             k = 0 to 7
 0x084   RES_CNT_HI(k)   RO    0x00000000    counter k [63:32], at 0x084 + 8k,
                                             k = 0 to 7
-0x100   EVENTS          RO    0x00000000    events that entered
+0x100   EVENTS          RO    0x00000000    events of the lane's batches
 0x104   FRAMES          RO    0x00000000    frame ends analyzed
 0x108   UNTAGGED        RO    0x00000000    frame ends without a handle or R-TAG
 0x10C   BAD_CHECK       RO    0x00000000    frame ends with handle and R-TAG, FCS not good
 0x110   SKIPPED         RO    0x00000000    frame ends with a handle that entered
                                             during the walk
-0x114   OVERFLOW        RO    0x00000000    events dropped, and frame ends with a
-                                            handle passed without a read, for lack
-                                            of queue room
-0x118   PEAK            see   0x00000000    [7:0] event queue, [15:8] request queue,
-                                            [23:16] write-back buffer, peak occupancy;
-                                            a write clears all three
+0x114   OVERFLOW        RO    0x00000000    frame ends with a handle neither
+                                            analyzed nor counted, for lack of a
+                                            row-table entry or of request room
+0x118   PEAK            see   0x00000000    peak occupancy of [7:0] row table,
+                                            [15:8] request queue, [23:16] state
+                                            write-back buffer, [31:24] counter
+                                            write-back buffer; a write clears all four
 ======  ==============  ====  ============  ==========================================
 
 The counter index ``k`` is given in 20.3.4. The RES registers hold the values
 that the last READ captured, and CLEAR and SET_TIMEOUT leave them unchanged.
-The global counts are 32 bits wide and wrap.
+The global counts are 32 bits wide and wrap. A write of GLOBAL_TMO applies to
+the analyzed frame ends that pass stage G from the cycle after the write, so
+that one frame end is never judged with two values.
 
 20.5.2 STATUS
 ~~~~~~~~~~~~~
@@ -4654,7 +4767,8 @@ The following table lists the bits of STATUS.
 ===  =========  ==========================================================
 Bit  Name       Meaning
 ===  =========  ==========================================================
-0    BUSY       a command is queued or in the pipeline
+0    BUSY       a command waits for its row, or is in the verdict stages
+                or the counter pipeline
 1    DONE       the last accepted command has completed and RES is valid
 2    REFUSED    the last CMD write with a code of 1 to 3 was refused
 3    INIT       the memories are being cleared after reset
@@ -4662,9 +4776,9 @@ Bit  Name       Meaning
 ===  =========  ==========================================================
 
 A CMD write with code 0 does nothing. A CMD write with a code of 1 to 3 is
-refused, and changes nothing but REFUSED, when BUSY or INIT is set or the
-request queue is full in that cycle. An accepted command clears REFUSED and
-DONE and sets BUSY.
+refused, and changes nothing but REFUSED, when BUSY or INIT is set in that
+cycle. An accepted command clears REFUSED and DONE and sets BUSY. The command
+takes TIMEOUT_ARG as it is in the cycle of the CMD write.
 
 20.6 Special cases
 ------------------
@@ -4672,30 +4786,41 @@ DONE and sets BUSY.
 20.6.1 Requests that meet on one stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The outcome when updates meet on one stream is fixed by the order of 5.3. A
-CLEAR queued behind a frame end of the same stream erases that frame's counts,
-and a frame end queued behind the CLEAR is taken by take-any. Replicas that
-arrive in one cycle on four ports are applied in slot order. A READ returns the
-stream as every request queued before it left it.
+The outcome when updates meet on one stream is fixed by the lane order and by
+20.4.3. A CLEAR applied behind a frame end of the same stream erases that
+frame's counts, and a frame end applied behind the CLEAR is taken by take-any.
+Replicas that the lane releases in one batch are applied in slot order, and a
+replica in the next batch sees the first one's update. A READ returns the
+stream as every frame end and command applied before it left it.
 
 20.6.2 Overload
 ~~~~~~~~~~~~~~~
 
-The event lane can deliver five events in a cycle, and the unit issues at most
-one request per cycle (20.4.4). When the events of a cycle do not fit the
-32-entry event queue, all of them are dropped and counted in OVERFLOW. When
-the counted frame ends of a cycle do not fit the request queue, they pass with
-the FRER field zero, update no stream, are counted in OVERFLOW, and the cycle's
-CMD write is refused. Neither happens at the rates of four 25 Gb/s ports.
+The event lane can deliver five events in a cycle, and the counter pipeline
+issues at most one request per cycle (20.4.4). A batch is admitted in stage V1
+when the number of its valid events and its command does not exceed the room,
+which is 32 less the queued requests and the requests of batches admitted
+earlier that have not yet reached the queue. Every valid event is counted in
+that check, so that it starts from flops. When a batch is not admitted, its
+frame ends have no verdict, update no stream and, when counted, are counted in
+OVERFLOW, and its command waits for a later batch. A row-table entry is not
+found only while every candidate is held (20.4.5). Neither happens at the
+rates of four 25 Gb/s ports.
 
 20.6.3 Reset
 ~~~~~~~~~~~~
 
-A core reset empties the event queue, the request queue, the pipeline and the
-write-back buffer. Events inside are lost, and the memories are cleared again
-by the walk. GLOBAL_TMO returns to 2.000 s, the key becomes invalid and every
-global count returns to 0. A register access presented in the first cycle after
-reset is served.
+A core reset empties the row table, the side array of lane codes, the read
+queue, stages G to C, the request queue, both write-back buffers and the
+command register, and clears every row-ready flag. Updates in flight are lost,
+and the walk writes a cleared row (TAKE_ANY set, everything else zero) to every
+stream of both memories, one per cycle, for 4,096 cycles, while STATUS.INIT is
+set. During the walk, hints are ignored, every arrival gets the code skipped
+and its row-ready flag at once, and CMD writes are refused. A frame end that
+arrived during the walk is counted in SKIPPED however late it is released, and
+one that arrives after it is handled normally. GLOBAL_TMO returns to 2.000 s,
+the key becomes invalid and every global count returns to 0. A register access
+presented in the first cycle after reset is served.
 
 21 Statistics
 =============
@@ -4708,8 +4833,8 @@ every port and traffic class, and of the record path, with a snapshot copy of
 each counter taken at a programmed PTP time. It runs on the core clock and
 serves the register window 0x08000-0x08FFF.
 
-Counters change in two ways. End events from the event lane, after the FRER
-stage, carry a time and update the port and class counters. The 32-bit
+Counters change in two ways. End events from the event lane carry a time and
+update the port and class counters. The 32-bit
 wrapping counters of the record builders, the packer, the record lane and the
 event lane carry no time. The unit takes their values every cycle and adds
 the change from the previous cycle, which extends them to 64 bits.
@@ -4977,8 +5102,8 @@ that first cycle are not counted, and counting starts with the second cycle.
 =====================
 
 The latency correlator measures the latency of a device under test between the
-two ports of a tap pair. It observes the event lane after the FRER stage and
-never changes, delays or removes an event. A frame end from the ingress port of
+two ports of a tap pair. It observes the event lane's output and never
+changes, delays or removes an event. A frame end from the ingress port of
 a pair inserts the frame's key and first-octet time into a table. A frame end
 from the egress port looks the key up, and a hit gives the latency, which is the
 egress first-octet time minus the ingress first-octet time, both in monotonic

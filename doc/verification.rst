@@ -506,11 +506,12 @@ preempt_tracker       every decision kind, fragment-count wrap, gates during a
                       preemption, port reset between fragments
 event_builder         event times, kinds and payload, mid-frame decisions
 trig_in               edges on the four inputs against the stated resolution
-event_lane            order, two releases per source, late events, tokens, LATCOMP
+event_lane            order, two releases per source, late events, tokens, LATCOMP,
+                      arrival and release registers, the row hold of analyzed frame
+                      ends with row_ok after random delays and stale in reused entries,
+                      a full queue behind a held frame end refilled in the next cycle
 trigger_seq           every trig_out edge to the cycle, windows, timers, thresholds,
                       late firings, one firing per arm
-frer                  vector recovery against a C model, forwarding at every spacing,
-                      token order, count-only frame ends, snapshot
 frer_verdict          verdict stages alone: every verdict, outcome, lost count and
                       row after a batch against the sequential C model, replicas in
                       one and in consecutive batches, holes filled by the batch
@@ -518,6 +519,21 @@ frer_verdict          verdict stages alone: every verdict, outcome, lost count a
 frer_verdict_global   the same testbench with GLOBAL_TMO written between batches,
                       the model taking each batch with the value in force when it
                       was presented
+frer_counts           counter pipeline alone against a serial model: claimed batches
+                      with commands, back-to-back updates of one stream at every
+                      spacing, a write-back buffer that holds issues back, a nearly
+                      full queue, batches beyond the room, snapshot keys in traffic
+                      and at quiet points, every stream read at the end, reset in
+                      mid-traffic
+frer_beside           the unit beside the lane with a lane model: arrivals, releases
+                      held on the row-ready flags, hints before, in and after the
+                      arrival cycle or none, replicas on two ports in one cycle,
+                      commands in traffic; every verdict, every row written after
+                      a batch and every count request against the sequential C
+                      model, READ results of every stream, SKIPPED for frame ends
+                      of the last cycles of the walk and CMD refused there, a
+                      lane that holds every event while the table fills with
+                      held entries (OVERFLOW, no stall), a reset in traffic
 stats                 snapshot at a PTP time with five events a cycle, steps,
                       consistent 64-bit reads
 lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot
@@ -737,9 +753,10 @@ No proof is written yet for FRER.
 2.5 Mutants
 -----------
 
-``dv/mutants/table.csv`` holds 64 one-line faults drawn by script across the
-units, each with the test that must fail on it (``make mutants``). A row that
-no test kills is either proved equivalent or waived, and ``waivers.txt`` gives
+``dv/mutants/table.csv`` holds one-line faults drawn by script across the
+units, each with the test that must fail on it (``make mutants``). The table
+at the end of this section counts 60 of them, and its last paragraph gives
+the others. A row that no test kills is either proved equivalent or waived, and ``waivers.txt`` gives
 the reason for each. A proved row has an equivalence run with every input
 free, committed in ``equiv.csv`` and run by ``make mutants-equiv``, which fails
 unless the checker proves the mutated module equal to the original. Such a
@@ -760,8 +777,8 @@ The following table gives the state of the rows.
 ==============================  =====  ==========================================
 State                           Rows   Rows by number
 ==============================  =====  ==========================================
-killed by their test            56
-proved equivalent               4      34, 35, 47, 55
+killed by their test            53
+proved equivalent               3      34, 35, 55
 waived                          4      16, 18, 61, 64
 ==============================  =====  ==========================================
 
@@ -772,6 +789,16 @@ rules of the record builder. The record builder checker asserts both rules in
 every test that binds it (``a_end_has_ph``, ``a_pool_begin``, ``a_pool_word``),
 but no proof covers them, so both rows stay waived. These runs were made
 outside the make targets, and ``waivers.txt`` gives each row's runs.
+
+Rows 44 to 47 lay in the FRER unit with the event queue and left the table
+with their files. Rows 66 to 69 lie in the FRER verdict stages and rows 70 to
+73 in the rest of the FRER unit beside the lane, and ``make mutants`` does not
+run them. ``test-unit-frer_beside``
+kills rows 70 and 71. Rows 72 and 73 survive it. Row 72 sets bits of a lookup
+result that no index reaches, and row 73 runs a copy loop of the count-request
+pipeline one stage past its end. Both look equivalent, but the equivalence
+runs of both ended without a proof, one unable to match registers and the
+other unable to read its boxed submodules, so neither is proved or waived.
 
 2.6 Coverage
 ------------
@@ -835,7 +862,12 @@ resets                   the core reset and each port reset alone, with
 
 The results below are from ``make test`` on the integrated design of this
 release. Every run used the simulator with the checkers of ``dv/checkers``
-bound.
+bound. The rows of ``test-top-smoke``, ``test-trig-ontime``,
+``test-trig-latency``, ``test-trig-tin``, ``test-trig-step-gate``,
+``test-anl-frer``, ``test-anl-frer-trig``, ``test-anl-stats``,
+``test-anl-corr`` and ``test-anl-reset-port`` are from runs of these targets
+alone after FRER was placed beside the event lane, and the other rows are from
+the full run before that change.
 
 The following table gives the outcome of each test.
 
@@ -902,28 +934,27 @@ Target                         Result  Figures
                                        PK_DROP_OCTETS 253,120 as expected
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                        1,307 records, no loss
-``test-trig-ontime``           fail    every comparator edge on time in its exact cycle; 41 FRER
-                                       firings, up to 3.9 ns late with the four ports' frame ends
-                                       bunched (3.2)
-``test-trig-latency``          pass    worst decision 88.5 ns in every class; a gate closed at the
+``test-trig-ontime``           pass    77 edges in their exact cycle, 41 of them on FRER verdicts
+                                       at the 100 ns delay with the four ports' frame ends bunched
+``test-trig-latency``          pass    worst decision 91.0 ns in every class; a gate closed at the
                                        first data octet is timed with its DATA entry's other decisions
 ``test-trig-midframe``         pass    octets 15 (released at 16), 400, 1,000 and 9,215 on time
 ``test-trig-window``           pass    windows expire on tokens with every port idle
-``test-trig-tin``              pass    worst decision 87.0 ns
+``test-trig-tin``              pass    worst decision 89.6 ns
 ``test-trig-late``             pass    late firings counted, one firing per arm
 ``test-trig-step``             pass    a -40 us step between stage events
-``test-trig-step-gate``        fail    13 closed-gate firings across the -3 us step, each on time
-                                       in its exact cycle, the timer and window sequencers as the
-                                       model gives; 10 FRER firings up to 4.6 ns late (3.2)
+``test-trig-step-gate``        pass    13 closed-gate and 10 FRER firings across the -3 us step,
+                                       each in its exact cycle, the timer and window sequencers as
+                                       the model gives
 ``test-trig-stop``             pass    23 stops, 17 across a buffer boundary
 ``test-trig-stop-axierr``      pass    5 DMA restarts with their markers
 ``test-trig-latcomp-lane``     pass    worst decision 89.3 ns at the lane's LATCOMP limit
 ``test-trig-latcomp-marker``     pass    TRIGGER marker ahead of every later record at 89 ns
 ``test-anl-frer``              pass    7,425 analyzed frame ends, eight counters of every stream
-``test-anl-frer-trig``         fail    worst FRER decision 106.3 ns over 931 firings (duplicates
-                                       mean 102.1 ns, losses 101.6, reordering 101.1, rogue
-                                       105.6 ns worst), LAT_MAX 106 ns; every loss, reordering and
-                                       rogue verdict fired on (3.2)
+``test-anl-frer-trig``         pass    worst FRER decision 91.05 ns over 931 firings (duplicates
+                                       mean 89.78 ns, losses 89.38, reordering 90.21, rogue
+                                       90.56 ns worst), LAT_MAX 91 ns; every loss, reordering and
+                                       rogue verdict fired on
 ``test-anl-stats``             pass    snapshot rows 0 to 127 at two keys around a step
 ``test-anl-corr``              pass    1,585 and 1,600 latency samples, 198 timeouts
 ``test-anl-sid``               pass    16,384 keys, every frame record's handle
@@ -932,11 +963,10 @@ Target                         Result  Figures
                                        TRIGGER record for one arm
 ``test-anl-step-all``          pass    4,738 analyzed frame ends, 1,176 latency samples, the
                                        deciding loss 7.1 us after the step, one firing on time
-``test-anl-reset-port``        fail    7,904 mPackets, every record of ports 1 to 3 at its time,
+``test-anl-reset-port``        pass    7,903 mPackets, every record of ports 1 to 3 at its time,
                                        one truncated record on port 0, ABANDONED and CONT_NO_OPEN
                                        once, FRER and end event counters as the model gives, port 0
-                                       locked again 23.8 us after its reset; both firings 4.6 ns
-                                       late (3.2)
+                                       locked again 23.8 us after its reset; both firings on time
 ``test-anl-reset-port-word7``  fail    the continuation in the seventh word after the reset gives
                                        no record and no count: port 0 one record and one MPACKETS
                                        short, CONT_NO_OPEN + 0 (3.2)
@@ -1022,15 +1052,6 @@ Test                           Issue
 =============================  ================================================================
 ``test-top-timing-sweep``      below about 25 ppm the servo has no beat flip within 100 us, so
                                ports keep their acquisition error of up to 0.64 ns
-``test-anl-frer-trig``         an event held in FRER behind four bunched analyzed frame ends
-                               takes up to 8 cycles there, so the decision comes up to
-                               106 ns after the deciding octet
-``test-trig-ontime``           FRER firings at the 100 ns delay come up to 3.9 ns late for
-                               the same reason
-``test-trig-step-gate``        FRER firings at the 100 ns delay come up to 4.6 ns late for
-                               the same reason
-``test-anl-reset-port``        the two firings on duplicates of the ports not reset come
-                               4.6 ns late for the same reason
 ``test-anl-reset-port-word7``  the continuation whose ``/S/`` is in the seventh word after
                                the port reset is neither recorded nor counted, while the
                                same mPacket in the first word and in about the twelfth is
@@ -1242,7 +1263,7 @@ Octets of dropped builder markers      ``test-top-dropwire`` checks the total oc
                                        marker of the run is dropped in staging, so no builder
                                        marker that counts frames reaches the ring and is
                                        checked alone
-The changed FRER plan beyond its       not built. The verdict stages are tested alone by
-verdict stages (row table, stage G,    ``test-unit-frer_verdict`` and are not part of the design
-lane hold, verdict join, counters)
+Directed FRER row-table cases          runts on new handles at four ports, a write-back buffer
+                                       held full and a runt between frames are not run as
+                                       directed cases (review rows FR-02 to FR-04)
 =====================================  ==========================================================

@@ -45,6 +45,13 @@ module isl_analysis (
     input wire [          `ISL_PORTS*`ISL_CNT_W-1:0] evb_drop_count,
     input wire [`ISL_PORTS*`ISL_EVB_QUEUE_CNT_W-1:0] evb_queue_peak,
 
+    // Stream table responses and parser results of the four ports
+    input wire [              `ISL_PORTS-1:0] sid_valid,
+    input wire [              `ISL_PORTS-1:0] sid_hit,
+    input wire [`ISL_PORTS*`ISL_HANDLE_W-1:0] sid_handle,
+    input wire [              `ISL_PORTS-1:0] ph_valid,
+    input wire [    `ISL_PORTS*`ISL_PH_W-1:0] ph_data,
+
     // Counters of the capture path, for the statistics
     input wire [                         `ISL_TIME_W-1:0] rec_release_time,
     input wire [`ISL_PORTS*`ISL_BLD_CNT_N*`ISL_CNT_W-1:0] bld_counters,
@@ -65,21 +72,27 @@ module isl_analysis (
     output wire [           31:0] post_count
 );
 
-  localparam TW = `ISL_TIME_W;
-
   // =========================================================================
   // Trigger inputs and event lane
   // =========================================================================
-  wire                                  tin_valid;
-  wire [                 `ISL_EV_W-1:0] tin_data;
-  wire [                `ISL_TIN_N-1:0] tin_rise;
-  wire [          `ISL_EVL_SOURCES-1:0] lane_ev_valid;
-  wire [`ISL_EVL_SOURCES*`ISL_EV_W-1:0] lane_ev_data;
-  wire                                  lane_wm_valid;
-  wire [                `ISL_EVC_W-1:0] lane_wm_data;
-  wire [                `ISL_CNT_W-1:0] lane_late_count;
-  wire                                  lane_rb_ack;
-  wire [           `ISL_REG_DATA_W-1:0] lane_rb_rdata;
+  wire                                       tin_valid;
+  wire [                      `ISL_EV_W-1:0] tin_data;
+  wire [                     `ISL_TIN_N-1:0] tin_rise;
+  wire [               `ISL_EVL_SOURCES-1:0] lane_ev_valid;
+  wire [     `ISL_EVL_SOURCES*`ISL_EV_W-1:0] lane_ev_data;
+  wire                                       lane_wm_valid;
+  wire [                     `ISL_EVC_W-1:0] lane_wm_data;
+  wire [                     `ISL_CNT_W-1:0] lane_late_count;
+  wire                                       lane_rb_ack;
+  wire [                `ISL_REG_DATA_W-1:0] lane_rb_rdata;
+  wire [               `ISL_EVL_SOURCES-1:0] lane_arr_valid;
+  wire [   `ISL_EVL_SOURCES*`ISL_EVL_AW-1:0] lane_arr_index;
+  wire [               `ISL_EVL_SOURCES-1:0] lane_arr_row;
+  wire [ `ISL_EVL_SOURCES*`ISL_HANDLE_W-1:0] lane_arr_handle;
+  wire [               `ISL_EVL_SOURCES-1:0] lane_rel_valid;
+  wire [`ISL_EVL_SOURCES*`ISL_EVL_SRC_W-1:0] lane_rel_source;
+  wire [   `ISL_EVL_SOURCES*`ISL_EVL_AW-1:0] lane_rel_index;
+  wire [`ISL_EVL_SOURCES*`ISL_EVL_DEPTH-1:0] lane_row_ok;
 
   isl_trig_in u_trig_in (
       .clk        (clk),
@@ -104,6 +117,14 @@ module isl_analysis (
       .m_ev_data     (lane_ev_data),
       .m_wm_valid    (lane_wm_valid),
       .m_wm_data     (lane_wm_data),
+      .m_arr_valid   (lane_arr_valid),
+      .m_arr_index   (lane_arr_index),
+      .m_arr_row     (lane_arr_row),
+      .m_arr_handle  (lane_arr_handle),
+      .m_rel_valid   (lane_rel_valid),
+      .m_rel_source  (lane_rel_source),
+      .m_rel_index   (lane_rel_index),
+      .s_row_ok      (lane_row_ok),
       .bld_drop_count(evb_drop_count),
       .bld_queue_peak(evb_queue_peak),
       .rb_valid      (rb_valid_trig),
@@ -116,37 +137,47 @@ module isl_analysis (
   );
 
   // =========================================================================
-  // FRER analyzer
+  // FRER analyzer beside the lane
   // =========================================================================
-  wire [          `ISL_FRER_SLOTS-1:0] frer_ev_valid;
-  wire [`ISL_FRER_SLOTS*`ISL_EV_W-1:0] frer_ev_data;
-  wire                                 frer_wm_valid;
-  wire [                       TW-1:0] frer_wm_time;
-  wire                                 frer_rb_ack;
-  wire [          `ISL_REG_DATA_W-1:0] frer_rb_rdata;
-  wire                                 snap_valid;
-  wire [                `ISL_NS_W-1:0] snap_key;
+  // FRER prefetches rows from the hints, holds analyzed frame ends in the lane
+  // through row_ok, and gives the verdicts of a batch two cycles after the
+  // lane presents it, which the sequencers join in their match stage.
+  wire [  `ISL_FRER_SLOTS-1:0] frer_vd_valid;
+  wire [`ISL_FRER_SLOTS*4-1:0] frer_vd_kinds;
+  wire                         frer_rb_ack;
+  wire [  `ISL_REG_DATA_W-1:0] frer_rb_rdata;
+  wire                         snap_valid;
+  wire [        `ISL_NS_W-1:0] snap_key;
 
   isl_frer u_frer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .core_time (core_time),
-      .rb_valid  (rb_valid_frer),
-      .rb_write  (rb_write),
-      .rb_addr   (rb_addr),
-      .rb_wdata  (rb_wdata),
-      .rb_ack    (frer_rb_ack),
-      .rb_rdata  (frer_rb_rdata),
-      .s_ev_valid(lane_ev_valid),
-      .s_ev_data (lane_ev_data),
-      .s_wm_valid(lane_wm_valid),
-      .s_wm_time (lane_wm_data[`ISL_EV_TIME]),
-      .m_ev_valid(frer_ev_valid),
-      .m_ev_data (frer_ev_data),
-      .m_wm_valid(frer_wm_valid),
-      .m_wm_time (frer_wm_time),
-      .snap_valid(snap_valid),
-      .snap_key  (snap_key)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .core_time   (core_time),
+      .rb_valid    (rb_valid_frer),
+      .rb_write    (rb_write),
+      .rb_addr     (rb_addr),
+      .rb_wdata    (rb_wdata),
+      .rb_ack      (frer_rb_ack),
+      .rb_rdata    (frer_rb_rdata),
+      .s_sid_valid (sid_valid),
+      .s_sid_hit   (sid_hit),
+      .s_sid_handle(sid_handle),
+      .s_ph_valid  (ph_valid),
+      .s_ph_data   (ph_data),
+      .s_arr_valid (lane_arr_valid),
+      .s_arr_index (lane_arr_index),
+      .s_arr_row   (lane_arr_row),
+      .s_arr_handle(lane_arr_handle),
+      .s_rel_valid (lane_rel_valid),
+      .s_rel_source(lane_rel_source),
+      .s_rel_index (lane_rel_index),
+      .m_row_ok    (lane_row_ok),
+      .s_ev_valid  (lane_ev_valid),
+      .s_ev_data   (lane_ev_data),
+      .m_vd_valid  (frer_vd_valid),
+      .m_vd_kinds  (frer_vd_kinds),
+      .snap_valid  (snap_valid),
+      .snap_key    (snap_key)
   );
 
   // =========================================================================
@@ -165,10 +196,10 @@ module isl_analysis (
       .rb_wdata        (rb_wdata),
       .rb_ack          (stats_rb_ack),
       .rb_rdata        (stats_rb_rdata),
-      .s_ev_valid      (frer_ev_valid),
-      .s_ev_data       (frer_ev_data),
-      .s_wm_valid      (frer_wm_valid),
-      .s_wm_time       (frer_wm_time),
+      .s_ev_valid      (lane_ev_valid),
+      .s_ev_data       (lane_ev_data),
+      .s_wm_valid      (lane_wm_valid),
+      .s_wm_time       (lane_wm_data[`ISL_EV_TIME]),
       .rec_release_time(rec_release_time),
       .bld_counters    (bld_counters),
       .pk_counters     (pk_counters),
@@ -198,10 +229,10 @@ module isl_analysis (
       .rb_wdata      (rb_wdata),
       .rb_ack        (corr_rb_ack),
       .rb_rdata      (corr_rb_rdata),
-      .s_ev_valid    (frer_ev_valid),
-      .s_ev_data     (frer_ev_data),
-      .s_wm_valid    (frer_wm_valid),
-      .s_wm_time     (frer_wm_time),
+      .s_ev_valid    (lane_ev_valid),
+      .s_ev_data     (lane_ev_data),
+      .s_wm_valid    (lane_wm_valid),
+      .s_wm_time     (lane_wm_data[`ISL_EV_TIME]),
       .cfg_role      (cfg_role),
       .cfg_pair      (cfg_pair),
       .cfg_pair_valid(cfg_pair_valid),
@@ -233,10 +264,12 @@ module isl_analysis (
       .rb_wdata         (rb_wdata),
       .rb_ack           (trig_rb_ack),
       .rb_rdata         (trig_rb_rdata),
-      .s_ev_valid       (frer_ev_valid),
-      .s_ev_data        (frer_ev_data),
-      .s_wm_valid       (frer_wm_valid),
-      .s_wm_time        (frer_wm_time),
+      .s_ev_valid       (lane_ev_valid),
+      .s_ev_data        (lane_ev_data),
+      .s_wm_valid       (lane_wm_valid),
+      .s_wm_time        (lane_wm_data[`ISL_EV_TIME]),
+      .s_vd_valid       (frer_vd_valid),
+      .s_vd_kinds       (frer_vd_kinds),
       .trig_out         (trig_out),
       .m_fire_valid     (fire_valid),
       .m_fire_seq       (fire_seq),

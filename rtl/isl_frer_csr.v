@@ -1,11 +1,11 @@
 // =============================================================================
-// isl_frer_regs.v : FRER register window and commands
+// isl_frer_csr.v : FRER registers beside the lane
 // =============================================================================
 
 `include "isl_defs.vh"
 `include "isl_frer.vh"
 
-module isl_frer_regs (
+module isl_frer_csr (
     input wire clk,
     input wire rst_n,
 
@@ -17,39 +17,39 @@ module isl_frer_regs (
     output reg                        rb_ack,
     output reg  [`ISL_REG_DATA_W-1:0] rb_rdata,
 
-    // Commands into the request queue
-    output wire                      cmd_valid,
-    output wire [`ISL_FRER_OP_W-1:0] cmd_op,
-    output wire [  `ISL_FRER_AW-1:0] cmd_handle,
-    output wire                      cmd_snap,
-    input  wire                      cmd_fit,
+    // Command register
+    output wire                    cmd_accept,
+    output wire [           2-1:0] cmd_code,
+    output wire [`ISL_FRER_AW-1:0] cmd_handle,
+    output wire                    cmd_snap,
+    input  wire                    cmd_idle,
 
     // Command results
     input wire                                       res_done,
     input wire [                   `ISL_FRER_AW-1:0] res_handle,
     input wire [                 `ISL_FRER_ST_W-1:0] res_state,
+    input wire                                       res_read,
     input wire [                      `ISL_NS_W-1:0] res_updated,
     input wire [`ISL_FRER_CNT_N*`ISL_FRER_CNT_W-1:0] res_view,
 
     // Settings
     output reg  [`ISL_FRER_TMO_W-1:0] global_timeout,
     output reg  [`ISL_FRER_TMO_W-1:0] timeout_arg,
-    input  wire                       snap_valid,
-    input  wire [      `ISL_NS_W-1:0] snap_key,
-    output reg                        key_valid,
-    output reg  [      `ISL_NS_W-1:0] key,
+    input  wire                       key_valid,
+    input  wire [      `ISL_NS_W-1:0] key,
 
     // Status and counts
-    input wire                           init_busy,
-    input wire [   `ISL_FRER_SLOT_W-1:0] count_events,
-    input wire [   `ISL_FRER_SLOT_W-1:0] count_frames,
-    input wire [   `ISL_FRER_SLOT_W-1:0] count_untagged,
-    input wire [   `ISL_FRER_SLOT_W-1:0] count_bad_check,
-    input wire [   `ISL_FRER_SLOT_W-1:0] count_skipped,
-    input wire [   `ISL_FRER_SLOT_W-1:0] count_overflow,
-    input wire [ `ISL_FRER_EQ_PTR_W-1:0] event_occupancy,
-    input wire [`ISL_FRER_REQ_PTR_W-1:0] request_occupancy,
-    input wire [ `ISL_FRER_WB_CNT_W-1:0] wb_occupancy
+    input wire                        init_busy,
+    input wire [`ISL_FRER_SLOT_W-1:0] count_events,
+    input wire [`ISL_FRER_SLOT_W-1:0] count_frames,
+    input wire [`ISL_FRER_SLOT_W-1:0] count_untagged,
+    input wire [`ISL_FRER_SLOT_W-1:0] count_bad_check,
+    input wire [`ISL_FRER_SLOT_W-1:0] count_skipped,
+    input wire [`ISL_FRER_SLOT_W-1:0] count_overflow,
+    input wire [               8-1:0] table_occupancy,
+    input wire [               8-1:0] request_occupancy,
+    input wire [               8-1:0] state_wb_occupancy,
+    input wire [               8-1:0] counter_wb_occupancy
 );
 
   localparam DW = `ISL_REG_DATA_W;
@@ -59,7 +59,6 @@ module isl_frer_regs (
   localparam NW = `ISL_NS_W;
   localparam AW = `ISL_FRER_AW;
   localparam SLW = `ISL_FRER_SLOT_W;
-  localparam OW = `ISL_FRER_OP_W;
 
   // =========================================================================
   // Access decode
@@ -82,33 +81,28 @@ module isl_frer_regs (
   // =========================================================================
   // Commands
   // =========================================================================
-  reg busy_reg;
-  reg done_reg;
-  reg refused_reg;
+  reg  done_reg;
+  reg  refused_reg;
 
   wire cmd_write = do_write && (offset == `ISL_FRER_REG_CMD);
-  wire [OW-1:0] write_op = {{(OW - 2) {1'b0}}, rb_wdata[`ISL_FRER_CMD_OP]};
-  wire cmd_known = (write_op != `ISL_FRER_OP_FRAME);
-  wire cmd_open = !busy_reg && !init_busy;
+  wire cmd_known = (rb_wdata[`ISL_FRER_CMD_OP] != 2'd0);
+  wire cmd_open = cmd_idle && !init_busy;
 
-  assign cmd_valid  = cmd_write && cmd_known && cmd_open;
-  assign cmd_op     = write_op;
+  assign cmd_accept = cmd_write && cmd_known && cmd_open;
+  assign cmd_code   = rb_wdata[`ISL_FRER_CMD_OP];
   assign cmd_handle = rb_wdata[`ISL_FRER_CMD_STREAM];
   assign cmd_snap   = rb_wdata[`ISL_FRER_CMD_SNAP];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg    <= 1'b0;
       done_reg    <= 1'b0;
       refused_reg <= 1'b0;
     end else begin
       if (res_done) begin
-        busy_reg <= 1'b0;
         done_reg <= 1'b1;
       end
       if (cmd_write && cmd_known) begin
-        if (cmd_open && cmd_fit) begin
-          busy_reg    <= 1'b1;
+        if (cmd_open) begin
           done_reg    <= 1'b0;
           refused_reg <= 1'b0;
         end else begin
@@ -118,21 +112,19 @@ module isl_frer_regs (
     end
   end
 
-  // Results of the last command
+  // Results of the last READ
   reg [  AW-1:0] res_handle_reg;
   reg            res_snap_reg;
   reg [ STW-1:0] res_state_reg;
   reg [  NW-1:0] res_updated_reg;
   reg [N*CW-1:0] res_view_reg;
   reg            cmd_snap_reg;
-  reg            cmd_read_reg;
 
   always @(posedge clk) begin
-    if (cmd_valid && cmd_fit) begin
+    if (cmd_accept) begin
       cmd_snap_reg <= cmd_snap;
-      cmd_read_reg <= (cmd_op == `ISL_FRER_OP_READ);
     end
-    if (res_done && cmd_read_reg) begin
+    if (res_done && res_read) begin
       res_handle_reg  <= res_handle;
       res_snap_reg    <= cmd_snap_reg;
       res_state_reg   <= res_state;
@@ -148,18 +140,12 @@ module isl_frer_regs (
     if (!rst_n) begin
       global_timeout <= `ISL_FRER_TMO_RESET;
       timeout_arg    <= {`ISL_FRER_TMO_W{1'b0}};
-      key_valid      <= 1'b0;
-      key            <= {NW{1'b0}};
     end else begin
       if (do_write && (offset == `ISL_FRER_REG_TMO_GLOBAL)) begin
         global_timeout <= rb_wdata;
       end
       if (do_write && (offset == `ISL_FRER_REG_TMO_ARG)) begin
         timeout_arg <= rb_wdata;
-      end
-      if (snap_valid) begin
-        key_valid <= 1'b1;
-        key       <= snap_key;
       end
     end
   end
@@ -173,26 +159,25 @@ module isl_frer_regs (
   reg  [DW-1:0] bad_check_reg;
   reg  [DW-1:0] skipped_reg;
   reg  [DW-1:0] overflow_reg;
-  reg  [   7:0] event_peak_reg;
+  reg  [   7:0] table_peak_reg;
   reg  [   7:0] request_peak_reg;
-  reg  [   7:0] wb_peak_reg;
+  reg  [   7:0] state_wb_peak_reg;
+  reg  [   7:0] counter_wb_peak_reg;
 
   wire          peak_clear = do_write && (offset == `ISL_FRER_REG_PEAK);
-  wire [   7:0] event_now = {{(8 - `ISL_FRER_EQ_PTR_W) {1'b0}}, event_occupancy};
-  wire [   7:0] request_now = {{(8 - `ISL_FRER_REQ_PTR_W) {1'b0}}, request_occupancy};
-  wire [   7:0] wb_now = {{(8 - `ISL_FRER_WB_CNT_W) {1'b0}}, wb_occupancy};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      events_reg       <= {DW{1'b0}};
-      frames_reg       <= {DW{1'b0}};
-      untagged_reg     <= {DW{1'b0}};
-      bad_check_reg    <= {DW{1'b0}};
-      skipped_reg      <= {DW{1'b0}};
-      overflow_reg     <= {DW{1'b0}};
-      event_peak_reg   <= 8'd0;
-      request_peak_reg <= 8'd0;
-      wb_peak_reg      <= 8'd0;
+      events_reg          <= {DW{1'b0}};
+      frames_reg          <= {DW{1'b0}};
+      untagged_reg        <= {DW{1'b0}};
+      bad_check_reg       <= {DW{1'b0}};
+      skipped_reg         <= {DW{1'b0}};
+      overflow_reg        <= {DW{1'b0}};
+      table_peak_reg      <= 8'd0;
+      request_peak_reg    <= 8'd0;
+      state_wb_peak_reg   <= 8'd0;
+      counter_wb_peak_reg <= 8'd0;
     end else begin
       events_reg    <= events_reg + {{(DW - SLW) {1'b0}}, count_events};
       frames_reg    <= frames_reg + {{(DW - SLW) {1'b0}}, count_frames};
@@ -201,18 +186,22 @@ module isl_frer_regs (
       skipped_reg   <= skipped_reg + {{(DW - SLW) {1'b0}}, count_skipped};
       overflow_reg  <= overflow_reg + {{(DW - SLW) {1'b0}}, count_overflow};
       if (peak_clear) begin
-        event_peak_reg   <= 8'd0;
-        request_peak_reg <= 8'd0;
-        wb_peak_reg      <= 8'd0;
+        table_peak_reg      <= 8'd0;
+        request_peak_reg    <= 8'd0;
+        state_wb_peak_reg   <= 8'd0;
+        counter_wb_peak_reg <= 8'd0;
       end else begin
-        if (event_now > event_peak_reg) begin
-          event_peak_reg <= event_now;
+        if (table_occupancy > table_peak_reg) begin
+          table_peak_reg <= table_occupancy;
         end
-        if (request_now > request_peak_reg) begin
-          request_peak_reg <= request_now;
+        if (request_occupancy > request_peak_reg) begin
+          request_peak_reg <= request_occupancy;
         end
-        if (wb_now > wb_peak_reg) begin
-          wb_peak_reg <= wb_now;
+        if (state_wb_occupancy > state_wb_peak_reg) begin
+          state_wb_peak_reg <= state_wb_occupancy;
+        end
+        if (counter_wb_occupancy > counter_wb_peak_reg) begin
+          counter_wb_peak_reg <= counter_wb_occupancy;
         end
       end
     end
@@ -228,30 +217,31 @@ module isl_frer_regs (
     read_word = {DW{1'b0}};
     case (offset)
       `ISL_FRER_REG_STATUS: begin
-        read_word[`ISL_FRER_ST_BUSY]      = busy_reg;
-        read_word[`ISL_FRER_ST_DONE]      = done_reg && !busy_reg;
+        read_word[`ISL_FRER_ST_BUSY]      = !cmd_idle;
+        read_word[`ISL_FRER_ST_DONE]      = done_reg && cmd_idle;
         read_word[`ISL_FRER_ST_REFUSED]   = refused_reg;
         read_word[`ISL_FRER_ST_INIT]      = init_busy;
         read_word[`ISL_FRER_ST_KEY_VALID] = key_valid;
       end
-      `ISL_FRER_REG_TMO_ARG:    read_word = timeout_arg;
+      `ISL_FRER_REG_TMO_ARG: read_word = timeout_arg;
       `ISL_FRER_REG_TMO_GLOBAL: read_word = global_timeout;
-      `ISL_FRER_REG_KEY_LO:     read_word = key[31:0];
-      `ISL_FRER_REG_KEY_HI:     read_word = key[63:32];
+      `ISL_FRER_REG_KEY_LO: read_word = key[31:0];
+      `ISL_FRER_REG_KEY_HI: read_word = key[63:32];
       `ISL_FRER_REG_RES_STREAM: read_word = {15'd0, res_snap_reg, 4'd0, res_handle_reg};
       `ISL_FRER_REG_RES_SEQ: begin
         read_word[15:0]  = res_state_reg[`ISL_FRER_ST_SEQ];
         read_word[16]    = res_state_reg[`ISL_FRER_ST_TAKE_ANY];
         read_word[31:24] = res_state_reg[`ISL_FRER_ST_FILL];
       end
-      `ISL_FRER_REG_RES_TMO:    read_word = res_state_reg[`ISL_FRER_ST_TMO];
-      `ISL_FRER_REG_EVENTS:     read_word = events_reg;
-      `ISL_FRER_REG_FRAMES:     read_word = frames_reg;
-      `ISL_FRER_REG_UNTAGGED:   read_word = untagged_reg;
-      `ISL_FRER_REG_BAD_CHECK:  read_word = bad_check_reg;
-      `ISL_FRER_REG_SKIPPED:    read_word = skipped_reg;
-      `ISL_FRER_REG_OVERFLOW:   read_word = overflow_reg;
-      `ISL_FRER_REG_PEAK:       read_word = {8'd0, wb_peak_reg, request_peak_reg, event_peak_reg};
+      `ISL_FRER_REG_RES_TMO: read_word = res_state_reg[`ISL_FRER_ST_TMO];
+      `ISL_FRER_REG_EVENTS: read_word = events_reg;
+      `ISL_FRER_REG_FRAMES: read_word = frames_reg;
+      `ISL_FRER_REG_UNTAGGED: read_word = untagged_reg;
+      `ISL_FRER_REG_BAD_CHECK: read_word = bad_check_reg;
+      `ISL_FRER_REG_SKIPPED: read_word = skipped_reg;
+      `ISL_FRER_REG_OVERFLOW: read_word = overflow_reg;
+      `ISL_FRER_REG_PEAK:
+      read_word = {counter_wb_peak_reg, state_wb_peak_reg, request_peak_reg, table_peak_reg};
       default: begin
       end
     endcase
