@@ -968,7 +968,7 @@ lane arrivals and releases to FRER      lane arrival and release registers   sid
 FRER row-ready bits to lane             FRER ``row_ok`` flops                release select
 parser result to FRER hints             parser ``ph`` result register        hint register only
 stream table responses to FRER hints    stream table response register       hint register only
-FRER verdicts to sequencers             FRER verdict register                chain stage select
+FRER verdicts to sequencers             FRER verdict register                match stage select
 ======================================  ===================================  ======================
 
 The sequencers' watermark compare (``isl_trg_diff``) reads the sequencers'
@@ -977,8 +977,7 @@ own input register, so the path from the FRER event queue that missed the
 synthesis estimate of the whole design with the FRER output behind one flop,
 which stands for the input register, still missed 2,560 ps by 212 ps inside
 the sequencers, from ``c_time_reg`` through the cross differences of
-``isl_trg_diff`` to ``c_cross_reg``. That stage must be split as well, and
-the plan does not yet say where the split goes or what it costs in latency.
+``isl_trg_diff`` to ``c_cross_reg``. That stage is split in two, which costs one cycle (8.2).
 
 8.2 Cycles of one batch
 -----------------------
@@ -998,21 +997,53 @@ Cycle    Event lane                  FRER                            Trigger seq
                                      the row table and registered
 ``p``    batch in output register    V1: per-slot and per-pair       input register takes the
                                      terms (8.5)                     batch and the token
-``p+1``  --                          V2: chain, verdicts, new rows   match stage, watermark
-                                     into the row table, verdict     compare
+``p+1``  --                          V2: chain, verdicts, new rows   difference stage D
+                                     into the row table, verdict
                                      register
-``p+2``  --                          C1: lost-count masks            chain stage, joins the
+``p+2``  --                          C1: lost-count masks            match stage, joins the
                                                                      verdict register
-``p+3``  --                          C2: popcounts, count requests   fire time
-``p+4``  --                          --                              decision cycle
+``p+3``  --                          C2: popcounts, count requests   chain stage
+``p+4``  --                          --                              fire time
+``p+5``  --                          --                              decision cycle
 =======  ==========================  ==============================  ===========================
 
-Every event is decided in cycle ``p + 4``, the fourth cycle after the lane
-presents it, and FRER adds no cycle of its own. The verdict register holds, for every slot of the batch, the four bits of
-``ISL_EV_FRER`` and a valid bit. The chain stage uses the verdict bits where
-the event field would have been used, so a stage of CLASS FRER matches when
-``(verdict & MASK[3:0]) != 0`` and its port and class conditions, registered
-in the match stage, hold.
+Every event is decided in cycle ``p + 5``, the fifth cycle after the lane
+presents it, and FRER adds no cycle of its own. The verdict register holds, for
+every slot of the batch, the four bits of ``ISL_EV_FRER`` and a valid bit.
+
+The difference stage D forms every time difference that the window and timer
+compares need, and does nothing else. It subtracts the low 48 bits (ns below
+2^32 with the 16-bit fraction) of every later slot of the batch from every
+earlier one (10 pairs), of every slot of the batch from every slot of the batch
+one cycle ahead (25 cross pairs) and of the token from every slot of both
+batches (10). Beside each 49-bit difference it registers three flags of the
+upper 32 bits (equal, one above and below), which are compares formed in
+parallel with the subtraction. The slot times, ports, class fields and the
+watermark flags are carried into the next stage unchanged.
+
+The match stage saturates the differences from the flags, compares the
+in-batch and token differences with the stage times under each slot's view of
+the configuration, and registers the 25 cross differences and the 5 token
+cross differences for the chain stage. It also forms every stage match, and it
+is the stage in which the event's ``ISL_EV_FRER`` field was used before, so the
+verdict register joins here: a stage of CLASS FRER matches when
+``(verdict & MASK[3:0]) != 0``, its port is set in the port mask and the slot is
+an event. The field in the lane event is ignored. The chain stage is unchanged.
+
+The subtraction alone lies in D, and the 32-bit compare and the saturating
+select in the match stage. In the stage as first built the subtraction, the
+saturation and the fan-out of ``c_time_reg`` to the chain stage shared one
+cycle. The chain stage and the fire time are not changed by the split.
+
+The configuration apply and the commands keep their place in lane order.
+``cfg_apply`` and its key are delayed by two cycles, so the view of every slot
+is formed in the match stage, with the same rule as before, from the slot's
+time. The applied copy is taken from the shadow copy in the cycle of the
+delayed pulse, and a register write that arrives in the cycle of ``cfg_apply``
+or in the cycle after it is executed up to two cycles later, so that it never
+reaches the applied copy of that apply. ARM and DISARM are delayed by two
+cycles and so still apply to the events presented in the cycle in which the
+command is written and later.
 
 8.3 Prefetch hints and the row table
 ------------------------------------
@@ -1298,7 +1329,7 @@ core reset with rows in V2 and the         stages, table, queues and buffers emp
 buffer                                     clears both memories. No row is written late
 token with a batch holding an analyzed     token and batch are taken by the sequencers' input
 frame end                                  register together, and the verdict joins them in the
-                                           chain stage, so a window is judged as without FRER
+                                           match stage, so a window is judged as without FRER
 window of ``r + T`` ending 2 ns after an   the event, the token and the verdict are judged in
 event whose FRER verdict completes the     one chain cycle in slot order, so the event is seen
 stage                                      inside the window and the token after it
@@ -1320,16 +1351,22 @@ receive FIFO                                   4           3
 entry to event (parser to event builder)       8           13, and 2 of backlog
 event lane, quantization and output            8           4
 FRER                                           5           0
-trigger sequencer                              3           4
+trigger sequencer                              3           5
 octet to end of entry, port time, lag margin   --          6.56 ns
-total                                          87.04 ns    88.48 ns
+total                                          87.04 ns    91.04 ns
 =============================================  ==========  ====================
 
-The design exceeds the allocation by 1.44 ns, because the path from the entry
-to its event takes 13 cycles and not 8. The 100 ns default delay is still met
-with 11.52 ns to spare without a lane wait and 8.96 ns with a wait of one
-cycle. Recovering the allocation needs a shorter path from the entry to the
-event, which this design does not change.
+The design exceeds the allocation by 4.00 ns, because the path from the entry
+to its event takes 13 cycles and not 8, and the sequencers take 5 and not 3
+(the input register and the difference stage of 8.2). Every event class,
+analyzed frame ends included, is decided at ``68 + 2.56 x (9 + W)`` ns after
+its deciding octet with a lane wait of ``W`` cycles. That is 91.04 ns without a
+wait, 93.60 ns with one cycle and 96.16 ns with two, so the target of a
+decision below 100 ns with four ports of 64-octet frames at line rate and frame
+ends bunched holds for a lane wait of up to three cycles (98.72 ns). The wait
+with the lane's hold for rows (8.4) is not yet measured. Recovering the
+allocation needs a shorter path from the entry to the event, which this design
+does not change.
 
 8.12 Planned ports and memories
 -------------------------------
@@ -1368,7 +1405,7 @@ and ``d`` and are seen one cycle later. The stream table responses are those
 that the ports' parsers receive, taken in the same cycle. Every output is a
 flop. The unit will never apply backpressure and will hold no events. The
 trigger sequencers gain ``s_vd_valid`` (5) and ``s_vd_kinds`` (5 x 4), which
-carry FRER's verdict register into their chain stage, and they register the
+carry FRER's verdict register into their match stage, and they register the
 lane's events and token at their input.
 
 The state and counter memories keep the sizes of section 7.10, but each gets
@@ -1395,13 +1432,19 @@ Section          Planned change
 18.4.2, 18.4.3   an analyzed frame end is held until FRER has issued its row read,
                  and in the cycle after its arrival. A late one is presented in
                  cycle ``b + 4`` or later
-18.5.2           decision at ``L_evt + LATCOMP + 2.56 x (8 + W)`` ns for every
-                 event class, FRER verdicts included (88.48 ns without a wait)
-18.6             12 cycles plus the wait to the packer, limit 103.5 ns
-19.2.1, 19.2.4   the FRER field is FRER's verdict for the slot, and the decision
-                 cycle is the fourth after the lane presents the event
+18.5.2           decision at ``L_evt + LATCOMP + 2.56 x (9 + W)`` ns for every
+                 event class, FRER verdicts included (91.04 ns without a wait)
+18.6             13 cycles plus the wait to the packer, limit 100.9 ns for a wait
+                 of up to one cycle
+19.2.1, 19.2.4   the FRER field is FRER's verdict for the slot, given two cycles
+                 after the batch, and the decision cycle is the fifth after the
+                 lane presents the event
 19.2.5, 19.2.6,  no late firing at DELAY 100 ns while LATCOMP stays at or below
-19.6.2           8.9 ns, and a notice five cycles after the lane presents the event
+19.6.2           8.9 ns without a lane wait and 6.4 ns with one cycle, and a
+                 notice six cycles after the lane presents the event
+19.2.7, 19.3     ARM, DISARM and ``cfg_apply`` keep their place in lane order, and
+                 a write that arrives in the cycle of ``cfg_apply`` or in the
+                 cycle after it is executed up to two cycles later
 20.1 to 20.4     verdicts beside the lane, row table, hints, counter pipeline
 20.5 PEAK        fields for the row table, the request queue and both write-back
                  buffers in place of the event queue
