@@ -87,19 +87,58 @@ module isl_trg_chain (
     end
   endfunction
 
+  // Magnitude order {greater, equal} as a tree of bit pairs. Written out so
+  // that the depth stays logarithmic however much slack synthesis assumes.
+  function [1:0] order;
+    input [63:0] a;
+    input [63:0] b;
+    reg     [63:0] greater;
+    reg     [63:0] equal;
+    integer        bit_index;
+    integer        width;
+    begin
+      greater = a & ~b;
+      equal   = ~(a ^ b);
+      for (width = 32; width >= 1; width = width / 2) begin
+        for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
+          greater[bit_index] = greater[2*bit_index+1] | (equal[2*bit_index+1] & greater[2*bit_index]);
+          equal[bit_index] = equal[2*bit_index+1] & equal[2*bit_index];
+        end
+      end
+      order = {greater[0], equal[0]};
+    end
+  endfunction
+
+  // Order of two times, upper 16 bits over the lower 64
+  function [1:0] time_order;
+    input [TW-1:0] a;
+    input [TW-1:0] b;
+    reg [1:0] upper;
+    reg [1:0] lower;
+    begin
+      upper      = order({48'd0, a[79:64]}, {48'd0, b[79:64]});
+      lower      = order(a[63:0], b[63:0]);
+      time_order = {upper[1] || (upper[0] && lower[1]), upper[0] && lower[0]};
+    end
+  endfunction
+
   function diff_gt;
     input [DW-1:0] diff;
     input [31:0] limit;
+    reg [1:0] rank;
     begin
-      diff_gt = diff[DW-1] || (diff[47:16] > limit) || ((diff[47:16] == limit) && (diff[15:0] != 16'd0));
+      rank    = order({32'd0, diff[47:16]}, {32'd0, limit});
+      diff_gt = diff[DW-1] || rank[1] || (rank[0] && (diff[15:0] != 16'd0));
     end
   endfunction
 
   function diff_ge;
     input [DW-1:0] diff;
     input [31:0] limit;
+    reg [1:0] rank;
     begin
-      diff_ge = diff[DW-1] || (diff[47:16] >= limit);
+      rank    = order({32'd0, diff[47:16]}, {32'd0, limit});
+      diff_ge = diff[DW-1] || rank[1] || rank[0];
     end
   endfunction
 
@@ -127,12 +166,14 @@ module isl_trg_chain (
   reg           first_reg;
   reg  [TW-1:0] event_time_reg;
   reg  [TW-1:0] fire_time_reg;
+  reg  [TW-1:0] fire_ahead_reg;
   reg  [  15:0] width_reg;
   reg           stop_reg;
   reg           late_reg;
   reg           out_reg;
   reg  [  15:0] left_reg;
   reg           notice_reg;
+  reg           late_pulse_reg;
 
   wire          busy_now = fire_valid_reg || pend_reg || out_reg || notice_reg;
   wire          arm_now = arm_cmd && !busy_now;
@@ -145,13 +186,16 @@ module isl_trg_chain (
   reg           start_wm_expire;
   reg  [ N-1:0] remain_le;
   reg  [DW-1:0] prev_diff;
+  reg  [   1:0] old_rank;
+  reg  [   1:0] wm_rank;
 
   always @* begin
     for (k = 0; k < N; k = k + 1) begin
       prev_diff = cross_diff_padded[pair_index(prev_slot_reg, k[2:0])*DW+:DW];
+      old_rank  = time_order(slot_time[k*TW+:TW], limit_reg);
       if (ref_reg == REF_OLD) begin
-        start_expire[k] = (limit_mode_reg == `ISL_TRG_MODE_WINDOW) && (slot_time[k*TW+:TW] > limit_reg);
-        start_block[k]  = (limit_mode_reg == `ISL_TRG_MODE_TIMER) && (slot_time[k*TW+:TW] < limit_reg);
+        start_expire[k] = (limit_mode_reg == `ISL_TRG_MODE_WINDOW) && old_rank[1];
+        start_block[k]  = (limit_mode_reg == `ISL_TRG_MODE_TIMER) && !old_rank[1] && !old_rank[0];
       end else if (ref_reg == REF_PREV) begin
         start_expire[k] = (prev_mode_reg == `ISL_TRG_MODE_WINDOW) &&
             diff_gt(prev_diff, prev_limit_reg);
@@ -164,8 +208,9 @@ module isl_trg_chain (
       // the stage's remaining count at most k + 1 after the matches so far
       remain_le[k] = (base_reg <= {13'd0, count_reg} + k[15:0] + 16'd1);
     end
+    wm_rank = time_order(wm_time, limit_reg);
     if (ref_reg == REF_OLD) begin
-      start_wm_expire = (limit_mode_reg == `ISL_TRG_MODE_WINDOW) && (wm_time > limit_reg);
+      start_wm_expire = (limit_mode_reg == `ISL_TRG_MODE_WINDOW) && wm_rank[1];
     end else if (ref_reg == REF_PREV) begin
       start_wm_expire = (prev_mode_reg == `ISL_TRG_MODE_WINDOW) &&
           diff_gt(cross_wm_diff_padded[prev_slot_reg*DW+:DW], prev_limit_reg);
@@ -293,7 +338,7 @@ module isl_trg_chain (
   wire [1:0] entry_mode = entry_cfg[st*SCW+MODE_LSB+:2];
   wire [  `ISL_TRG_QC_W-1:0] fire_qc = fire_view ? cfg_applied[QCL+:`ISL_TRG_QC_W] : cfg_active[QCL+:`ISL_TRG_QC_W];
   wire fire_stop = fire_qc[STOP_BIT];
-  wire unused_qc = &{1'b0, fire_qc[2:0]};
+  wire unused_bits = &{1'b0, fire_qc[2:0], wm_rank[0]};
   wire [TW-1:0] limit_next = ref_time_reg + {32'd0, prev_limit_reg, 16'd0};
 
   always @(posedge clk) begin
@@ -349,9 +394,18 @@ module isl_trg_chain (
   // =========================================================================
   // Fire time and output pulse
   // =========================================================================
-  wire [TW-1:0] core_ahead = core_time + `ISL_TRG_PERIOD;
-  wire          rise = pend_reg && (core_ahead >= fire_time_reg);
-  wire          late_now = core_time >= fire_time_reg;
+  // The edge is due when core_time plus one period reaches the fire time. The
+  // period is taken off the fire time instead, so core_time, which arrives
+  // late in the cycle, meets only a compare. A fire time below one period
+  // rises at once, as the sum would.
+  localparam [TW:0] PERIOD_WIDE = {1'b0, `ISL_TRG_PERIOD};
+
+  wire [TW-1:0] fire_sum = fire_event_reg + {32'd0, fire_delay_reg, 16'd0};
+  wire [  TW:0] ahead_sum = {1'b0, fire_event_reg} + {33'd0, fire_delay_reg, 16'd0} - PERIOD_WIDE;
+  wire [   1:0] ahead_rank = time_order(core_time, fire_ahead_reg);
+  wire [   1:0] fire_rank = time_order(core_time, fire_time_reg);
+  wire          rise = pend_reg && (ahead_rank != 2'b00);
+  wire          late_now = fire_rank != 2'b00;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -361,8 +415,10 @@ module isl_trg_chain (
       out_reg        <= 1'b0;
       left_reg       <= 16'd0;
       notice_reg     <= 1'b0;
+      late_pulse_reg <= 1'b0;
       event_time_reg <= {TW{1'b0}};
       fire_time_reg  <= {TW{1'b0}};
+      fire_ahead_reg <= {TW{1'b0}};
       width_reg      <= 16'd1;
       stop_reg       <= 1'b0;
     end else begin
@@ -370,10 +426,12 @@ module isl_trg_chain (
         pend_reg       <= 1'b1;
         first_reg      <= 1'b1;
         event_time_reg <= fire_event_reg;
-        fire_time_reg  <= fire_event_reg + {32'd0, fire_delay_reg, 16'd0};
+        fire_time_reg  <= fire_sum;
+        fire_ahead_reg <= ahead_sum[TW] ? {TW{1'b0}} : ahead_sum[TW-1:0];
         width_reg      <= (fire_width_reg == 16'd0) ? 16'd1 : fire_width_reg;
         stop_reg       <= fire_stop_reg;
       end
+      late_pulse_reg <= first_reg && late_now;
       if (first_reg) begin
         first_reg  <= 1'b0;
         late_reg   <= late_now;
@@ -402,7 +460,7 @@ module isl_trg_chain (
   assign notice_late       = late_reg;
   assign notice_stop       = stop_reg;
   assign fire_pulse        = first_reg;
-  assign late_pulse        = first_reg && late_now;
+  assign late_pulse        = late_pulse_reg;
   assign armed             = armed_reg;
   assign stage             = stage_reg;
   assign busy              = busy_now;
