@@ -785,6 +785,9 @@ Port                   Dir    Width        Description
 ``s_ev_data``          in     5 x 480      events, ``ISL_EV_*`` format
 ``s_wm_valid``         in     1            watermark token after the batch
 ``s_wm_time``          in     80           token time
+``s_vd_valid``         in     5            FRER verdict of slot k given, two cycles
+                                           after the batch
+``s_vd_kinds``         in     5 x 4        FRER verdict of slot k
 ``trig_out``           out    4            trigger outputs
 ``m_fire_valid``       out    1            fire notice, a one-cycle pulse
 ``m_fire_seq``         out    2            sequencer of the notice
@@ -940,8 +943,9 @@ This chapter is the plan for a FRER analyzer beside the event lane, which
 removes the FRER event queue from the event path. Only its verdict stages V1,
 V2, C1 and C2 are built (``isl_frer_verdict`` with ``isl_frer_terms``,
 ``isl_frer_chain``, ``isl_frer_rowbuild`` and ``isl_frer_loss``), and they are
-tested alone. The row table, stage G, the lane interface, the counter memory
-pipeline and the sequencers' verdict join are not built. The block therefore
+tested alone. The sequencers' input register, difference stage and verdict
+join are built (8.2). The row table, stage G, the lane interface and the
+counter memory pipeline are not built. The block therefore
 still contains the FRER analyzer with its event queue, as chapter 7 and the
 specification describe it, and every figure of this chapter is a figure of
 the plan. Section 8.12 lists the planned ports and 8.13 the changes that the

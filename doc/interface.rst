@@ -3879,31 +3879,26 @@ every event of the budget is on time.
 18.5.2 Event to trigger decision
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The sequencer decides at most ``L_evt + LATCOMP + 2.56 x (7 + F + W)`` ns
-after the event's time, where LATCOMP is the largest of the four ports, ``F``
-is the FRER delay in cycles and ``W`` the lane wait in cycles. The 7 cycles are
-the quantization of ``c`` (one), the lane output (three) and the sequencer
-(three). ``F`` is 1 for an event that FRER passes without a read, 5 for an
-analyzed frame end and for the events behind it, and up to 8 when frame ends
-of several ports arrive together (section 20.4.4).
+The sequencer decides at most ``L_evt + LATCOMP + 2.56 x (9 + W)`` ns after
+the event's time, where LATCOMP is the largest of the four ports and ``W`` the
+lane wait in cycles. The 9 cycles are the quantization of ``c`` (one), the lane
+output (three) and the sequencer (five). FRER gives its verdicts beside the
+lane and adds no cycle, so the bound holds for every event class, analyzed
+frame ends included.
 
-The following table gives the decision latency with LATCOMP at 0. The wait is
-the largest measured at line rate with four ports of 64-octet frames and a
-decision in every entry, and with mixed lengths.
+The following table gives the decision latency with LATCOMP at 0.
 
-==============================================  ===  ===  ==========
-Case                                            F    W    ns
-==============================================  ===  ===  ==========
-event passed by FRER in one cycle               1    0    88.48
-event passed by FRER in one cycle, waiting      1    1    91.04
-analyzed frame end, or an event behind it       5    0    98.72
-frame ends of several ports together            8    0    106.40
-==============================================  ===  ===  ==========
+==============================================  ===  ==========
+Case                                            W    ns
+==============================================  ===  ==========
+event presented with no wait                    0    91.04
+event that waits one cycle in the lane          1    93.60
+event that waits two cycles in the lane         2    96.16
+==============================================  ===  ==========
 
-The default trigger delay of 100 ns is met for every event that FRER passes in
-one cycle while LATCOMP stays at or below 8.9 ns. An analyzed frame end meets
-it only without a wait and with LATCOMP at or below 1.2 ns, and bunched frame
-ends are decided up to 6.4 ns late. Those firings are late firings (19.2.5).
+The default trigger delay of 100 ns is met while LATCOMP stays at or below
+8.9 ns for an event that does not wait, and at or below 6.4 ns for one that
+waits one cycle. Later decisions are late firings (19.2.5).
 
 18.6 TRIGGER Marker Order
 -------------------------
@@ -4005,7 +4000,7 @@ CLASS  Name     Event field     Port mask applied
 0      CMP      ``EV_CMP``      yes
 1      PRE      ``EV_PRE``      yes
 2      GATE     ``EV_GATE``     yes
-3      FRER     ``EV_FRER``     yes
+3      FRER     FRER verdict    yes
 4      ERR      ``EV_ERR``      yes
 5      TIN      ``EV_TIN``      no, trigger inputs have no receive port
 6, 7   none     --              the stage never matches
@@ -4015,6 +4010,12 @@ An event matches a stage when it is not a watermark item, its port is set in
 the stage's port mask (except for TIN), and the class field ANDed with the
 stage's MASK is not zero. Fields narrower than 16 bits are tested against the
 low bits of MASK.
+
+The FRER verdict of an event is not carried in the lane event, whose
+``EV_FRER`` field the unit ignores. FRER gives it on ``s_vd_valid`` and
+``s_vd_kinds`` in the second cycle after the lane presents the batch, one bit
+of ``s_vd_valid`` and four bits of ``s_vd_kinds`` (in ``EV_FRER`` order) per
+slot. A slot whose ``s_vd_valid`` bit is clear has the verdict 0.
 
 A stage counts matching events. The event whose count reaches the stage's
 threshold (COUNT, where 0 counts as 1) completes the stage. The sequencer then
@@ -4060,8 +4061,8 @@ The fire time is ``F = t + DELAY`` in monotonic time, with ``t`` the time of
 the completing event and DELAY in whole ns (reset value 100). The sequencer
 disarms at the completing event, so it fires at most once per arm.
 
-The decision cycle is the third core cycle after the cycle in which the event
-is presented. In that cycle ``F`` is first compared with ``core_time``.
+The decision cycle is the fifth core cycle after the cycle in which the lane
+presents the event. In that cycle ``F`` is first compared with ``core_time``.
 ``trig_out[i]`` is asserted from the first cycle after the decision cycle whose
 ``core_time`` is at or after ``F``, for WIDTH cycles (0 counts as 1). The
 comparison uses ``core_time`` plus the nominal period of 2.56 ns, so the edge
@@ -4073,9 +4074,9 @@ slew moves the edge by at most the slew's change of one period.
 
 A firing is late when ``core_time`` in its decision cycle is already at or
 after ``F``. ``trig_out[i]`` is then asserted in the next cycle, the notice has
-its late flag set, and LATE counts it. With DELAY at 100 ns, no firing on an
-event that FRER passes in one cycle is late while the largest LATCOMP stays at
-or below 8.9 ns (section 18.5.2).
+its late flag set, and LATE counts it. With DELAY at 100 ns, no firing is late
+while the largest LATCOMP stays at or below 8.9 ns and the deciding event does
+not wait in the lane (section 18.5.2).
 
 LAT_MAX holds the largest decision latency seen, which is ``core_time`` in the
 decision cycle minus the event time, in whole ns rounded down, taken over every
@@ -4086,7 +4087,7 @@ event (not watermark items) that the unit processes. It saturates at
 ~~~~~~~~~~~~~~
 
 Every firing gives one notice on ``m_fire_*``, first presented in the cycle
-after the decision cycle, four cycles after the event was presented. Notices
+after the decision cycle, six cycles after the lane presented the event. Notices
 waiting in the same cycle leave one per cycle, earliest event time first and
 the lower sequencer first on equal times, so a notice waits at most three more
 cycles.
@@ -4113,6 +4114,12 @@ cycle's batch: the events ahead of that event use the previous values. An apply
 that arrives before the previous one has become active replaces it. After reset
 the unit behaves as though an apply with key 0 were pending. POST_COUNT is not
 shadowed and drives ``cfg_post_count`` from the cycle after the write.
+
+An apply takes the shadow copies as they are in the cycle of ``cfg_apply`` and
+is seen by the events that the lane presents in that cycle and later. A write
+to the unit that arrives in the cycle of ``cfg_apply`` or in the cycle after it
+is executed and acknowledged up to two cycles later, so it is never part of that
+apply. Reads are never held.
 
 19.4 Reset
 ----------
@@ -4215,9 +4222,9 @@ Word    Bits     Content
 19.6.2 Notice latency
 ~~~~~~~~~~~~~~~~~~~~~
 
-A notice reaches the packer four core cycles after its deciding event enters the
-sequencers, plus up to three cycles when several sequencers decide together.
-The FRER stage (section 20) lies between the event lane and the sequencers.
+A notice reaches the packer six core cycles after the lane presents its
+deciding event, plus up to three cycles when several sequencers decide
+together.
 The packer takes it into an eight-entry queue in the cycle it is presented,
 and compares the queue head with the item in its intake stage in the next
 cycle. Up to eight notices wait for their place. A notice that finds the queue

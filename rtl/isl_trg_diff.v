@@ -1,39 +1,64 @@
 // =============================================================================
-// isl_trg_diff.v : saturating time differences between event slots
+// isl_trg_diff.v : raw time differences between event slots
 // =============================================================================
 
 `include "isl_defs.vh"
 `include "isl_trigger_seq.vh"
 
 module isl_trg_diff (
-    input  wire [    `ISL_TRG_SLOTS*`ISL_TIME_W-1:0] cur_time,
-    input  wire [                   `ISL_TIME_W-1:0] wm_time,
-    input  wire [    `ISL_TRG_SLOTS*`ISL_TIME_W-1:0] prev_time,
-    output wire [`ISL_TRG_PAIRS*`ISL_TRG_DIFF_W-1:0] in_diff,
-    output wire [`ISL_TRG_SLOTS*`ISL_TRG_DIFF_W-1:0] in_wm_diff,
-    output wire [`ISL_TRG_PAIRS*`ISL_TRG_DIFF_W-1:0] cross_diff,
-    output wire [`ISL_TRG_SLOTS*`ISL_TRG_DIFF_W-1:0] cross_wm_diff
+    input  wire [   `ISL_TRG_SLOTS*`ISL_TIME_W-1:0] cur_time,
+    input  wire [                  `ISL_TIME_W-1:0] wm_time,
+    input  wire [   `ISL_TRG_SLOTS*`ISL_TIME_W-1:0] prev_time,
+    output wire [`ISL_TRG_PAIRS*`ISL_TRG_RAW_W-1:0] in_raw,
+    output wire [`ISL_TRG_SLOTS*`ISL_TRG_RAW_W-1:0] in_wm_raw,
+    output wire [`ISL_TRG_PAIRS*`ISL_TRG_RAW_W-1:0] cross_raw,
+    output wire [`ISL_TRG_SLOTS*`ISL_TRG_RAW_W-1:0] cross_wm_raw
 );
 
   localparam TW = `ISL_TIME_W;
-  localparam DW = `ISL_TRG_DIFF_W;
+  localparam RW = `ISL_TRG_RAW_W;
   localparam N = `ISL_TRG_SLOTS;
 
-  // Later minus earlier, as 48 bits of 2^-16 ns or the far flag. The upper
-  // 32 bits are only compared, so no 80-bit carry chain is built. A token
-  // may lie below the events of its own batch, so a negative span counts as
-  // 0 and expires nothing.
-  function [DW-1:0] span;
+  // Magnitude order {greater, equal} as a tree of bit pairs. Written out so
+  // that the depth stays logarithmic however much slack synthesis assumes.
+  function [1:0] order;
+    input [31:0] a;
+    input [31:0] b;
+    reg     [31:0] greater;
+    reg     [31:0] equal;
+    integer        bit_index;
+    integer        width;
+    begin
+      greater = a & ~b;
+      equal   = ~(a ^ b);
+      for (width = 16; width >= 1; width = width / 2) begin
+        for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
+          greater[bit_index] = greater[2*bit_index+1] | (equal[2*bit_index+1] & greater[2*bit_index]);
+          equal[bit_index] = equal[2*bit_index+1] & equal[2*bit_index];
+        end
+      end
+      order = {greater[0], equal[0]};
+    end
+  endfunction
+
+  // Later minus earlier in the low 48 bits, with the borrow, and the order of
+  // the upper 32 bits formed beside the subtraction. The saturation that
+  // needs both is left to the next stage.
+  function [RW-1:0] raw;
     input [TW-1:0] later;
     input [TW-1:0] earlier;
     reg [48:0] low;
-    reg        near;
-    reg        negative;
+    reg [ 1:0] rank;
+    reg        equal;
+    reg        above_one;
+    reg        below;
     begin
-      low = {1'b0, later[47:0]} - {1'b0, earlier[47:0]};
-      near = low[48] ? (later[79:48] == earlier[79:48] + 32'd1) : (later[79:48] == earlier[79:48]);
-      negative = low[48] ? (later[79:48] <= earlier[79:48]) : (later[79:48] < earlier[79:48]);
-      span = negative ? {DW{1'b0}} : {!near, low[47:0]};
+      low       = {1'b0, later[47:0]} - {1'b0, earlier[47:0]};
+      rank      = order(later[79:48], earlier[79:48]);
+      equal     = rank[0];
+      above_one = later[79:48] == earlier[79:48] + 32'd1;
+      below     = !rank[1] && !rank[0];
+      raw       = {below, above_one, equal, low};
     end
   endfunction
 
@@ -43,14 +68,14 @@ module isl_trg_diff (
     for (j = 0; j < N; j = j + 1) begin : g_earlier
       for (k = 0; k < N; k = k + 1) begin : g_later
         if (k > j) begin : g_pair
-          assign in_diff[(j*N+k)*DW+:DW] = span(cur_time[k*TW+:TW], cur_time[j*TW+:TW]);
+          assign in_raw[(j*N+k)*RW+:RW] = raw(cur_time[k*TW+:TW], cur_time[j*TW+:TW]);
         end else begin : g_none
-          assign in_diff[(j*N+k)*DW+:DW] = {DW{1'b0}};
+          assign in_raw[(j*N+k)*RW+:RW] = {RW{1'b0}};
         end
-        assign cross_diff[(j*N+k)*DW+:DW] = span(cur_time[k*TW+:TW], prev_time[j*TW+:TW]);
+        assign cross_raw[(j*N+k)*RW+:RW] = raw(cur_time[k*TW+:TW], prev_time[j*TW+:TW]);
       end
-      assign in_wm_diff[j*DW+:DW]    = span(wm_time, cur_time[j*TW+:TW]);
-      assign cross_wm_diff[j*DW+:DW] = span(wm_time, prev_time[j*TW+:TW]);
+      assign in_wm_raw[j*RW+:RW]    = raw(wm_time, cur_time[j*TW+:TW]);
+      assign cross_wm_raw[j*RW+:RW] = raw(wm_time, prev_time[j*TW+:TW]);
     end
   endgenerate
 

@@ -9,7 +9,9 @@ module isl_trg_match (
     input  wire                                        clk,
     // event slots
     input  wire [                  `ISL_TRG_SLOTS-1:0] slot_valid,
-    input  wire [        `ISL_TRG_SLOTS*`ISL_EV_W-1:0] slot_data,
+    input  wire [                `ISL_TRG_SLOTS*2-1:0] slot_port,
+    input  wire [                  `ISL_TRG_SLOTS-1:0] slot_wm,
+    input  wire [`ISL_TRG_SLOTS*`ISL_TRG_FIELDS_W-1:0] slot_fields,
     input  wire [                  `ISL_TRG_SLOTS-1:0] slot_view,
     input  wire [  `ISL_TRG_PAIRS*`ISL_TRG_DIFF_W-1:0] in_diff,
     input  wire [  `ISL_TRG_SLOTS*`ISL_TRG_DIFF_W-1:0] in_wm_diff,
@@ -29,7 +31,7 @@ module isl_trg_match (
 
   localparam N = `ISL_TRG_SLOTS;
   localparam S = `ISL_TRG_STAGES;
-  localparam EW = `ISL_EV_W;
+  localparam FLW = `ISL_TRG_FIELDS_W;
   localparam DW = `ISL_TRG_DIFF_W;
   localparam SCW = `ISL_TRG_SC_W;
   localparam QCL = `ISL_TRG_CFG_QC_LSB;
@@ -156,9 +158,9 @@ module isl_trg_match (
           stage_cfg[`ISL_TRG_SC_CLASS],
           stage_cfg[`ISL_TRG_SC_PMASK],
           stage_cfg[`ISL_TRG_SC_MASK],
-          slot_data[k*EW+`ISL_EV_PORT_LSB+:2],
-          slot_data[k*EW+`ISL_EV_WM],
-          slot_data[k*EW+`ISL_EV_CMP_LSB+:44]
+          slot_port[k*2+:2],
+          slot_wm[k],
+          slot_fields[k*FLW+:FLW]
         );
         jump[(k*S+s)*3+:3] = stage_cfg[`ISL_TRG_SC_JUMP];
       end

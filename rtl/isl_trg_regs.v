@@ -15,6 +15,7 @@ module isl_trg_regs (
     input  wire [             `ISL_REG_DATA_W-1:0] rb_wdata,
     output wire                                    rb_ack,
     output wire [             `ISL_REG_DATA_W-1:0] rb_rdata,
+    input  wire                                    write_hold,
     // shadow configuration and commands
     output wire [`ISL_TRG_SEQS*`ISL_TRG_CFG_W-1:0] shadow,
     output wire [               `ISL_TRG_SEQS-1:0] arm_cmd,
@@ -53,7 +54,7 @@ module isl_trg_regs (
   wire               mine = rb_valid && (offset[11:8] != 4'd0);
   reg                ack_reg;
   reg     [    31:0] rdata_reg;
-  wire               access = mine && !ack_reg;
+  wire               access = mine && !ack_reg && !(rb_write && write_hold);
   wire               wr = access && rb_write;
   wire               in_seq = (offset[11:8] >= 4'd2) && (offset[11:8] <= 4'd5);
   wire    [     1:0] seq_index = offset[9:8] - 2'd2;

@@ -24,6 +24,9 @@ module isl_trigger_seq (
     input  wire [`ISL_TRG_SLOTS*`ISL_EV_W-1:0] s_ev_data,
     input  wire                                s_wm_valid,
     input  wire [             `ISL_TIME_W-1:0] s_wm_time,
+    // FRER verdicts, two cycles after their batch
+    input  wire [          `ISL_TRG_SLOTS-1:0] s_vd_valid,
+    input  wire [        `ISL_TRG_SLOTS*4-1:0] s_vd_kinds,
     // trigger outputs
     output wire [           `ISL_TRG_SEQS-1:0] trig_out,
     // fire notice to the capture packer
@@ -46,6 +49,9 @@ module isl_trigger_seq (
   localparam CW = `ISL_TRG_CFG_W;
   localparam NSW = `ISL_NS_W;
   localparam FW = `ISL_FRAC_W;
+  localparam RW = `ISL_TRG_RAW_W;
+  localparam FLW = `ISL_TRG_FIELDS_W;
+  localparam VDL = `ISL_TRG_FRER_LSB;
   localparam WM_BIT = 84;
   localparam [CW-1:0] CFG_RESET = `ISL_TRG_CFG_RESET;
 
@@ -58,6 +64,7 @@ module isl_trigger_seq (
   wire    [Q*CW-1:0] shadow;
   wire    [   Q-1:0] arm_cmd;
   wire    [   Q-1:0] disarm_cmd;
+  wire               write_hold;
   wire               lat_clear;
   wire    [   Q-1:0] armed;
   wire    [   Q-1:0] busy;
@@ -83,6 +90,7 @@ module isl_trigger_seq (
       .rb_wdata  (rb_wdata),
       .rb_ack    (rb_ack),
       .rb_rdata  (rb_rdata),
+      .write_hold(write_hold),
       .shadow    (shadow),
       .arm_cmd   (arm_cmd),
       .disarm_cmd(disarm_cmd),
@@ -98,6 +106,122 @@ module isl_trigger_seq (
       .lates     (lates_reg),
       .lat_max   (lat_max_reg)
   );
+
+  // =========================================================================
+  // Input register
+  // =========================================================================
+  // The lane's batch and token are taken as they are. The apply pulse and the
+  // commands are delayed with them, so each keeps its place in lane order.
+  reg [    N-1:0] i_valid_reg;
+  reg [ N*TW-1:0] i_time_reg;
+  reg [  N*2-1:0] i_port_reg;
+  reg [    N-1:0] i_wm_item_reg;
+  reg [N*FLW-1:0] i_fields_reg;
+  reg             i_wm_valid_reg;
+  reg [   TW-1:0] i_wm_time_reg;
+  reg             apply_d1_reg;
+  reg             apply_d2_reg;
+  reg [  NSW-1:0] key_d1_reg;
+  reg [  NSW-1:0] key_d2_reg;
+  reg [    Q-1:0] arm_d1_reg;
+  reg [    Q-1:0] arm_d2_reg;
+  reg [    Q-1:0] disarm_d1_reg;
+  reg [    Q-1:0] disarm_d2_reg;
+
+  // The lane's own FRER field is not used, the verdict takes its place.
+  localparam [FLW-1:0] FRER_FIELD = {{(FLW - VDL - 4) {1'b0}}, 4'hF, {VDL{1'b0}}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      i_valid_reg    <= {N{1'b0}};
+      i_wm_valid_reg <= 1'b0;
+      apply_d1_reg   <= 1'b0;
+      apply_d2_reg   <= 1'b0;
+      arm_d1_reg     <= {Q{1'b0}};
+      arm_d2_reg     <= {Q{1'b0}};
+      disarm_d1_reg  <= {Q{1'b0}};
+      disarm_d2_reg  <= {Q{1'b0}};
+    end else begin
+      i_valid_reg    <= s_ev_valid;
+      i_wm_valid_reg <= s_wm_valid;
+      apply_d1_reg   <= cfg_apply;
+      apply_d2_reg   <= apply_d1_reg;
+      arm_d1_reg     <= arm_cmd;
+      arm_d2_reg     <= arm_d1_reg;
+      disarm_d1_reg  <= disarm_cmd;
+      disarm_d2_reg  <= disarm_d1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < N; k = k + 1) begin
+      i_time_reg[k*TW+:TW]     <= s_ev_data[k*EW+:TW];
+      i_port_reg[k*2+:2]       <= s_ev_data[k*EW+`ISL_EV_PORT_LSB+:2];
+      i_wm_item_reg[k]         <= s_ev_data[k*EW+WM_BIT];
+      i_fields_reg[k*FLW+:FLW] <= s_ev_data[k*EW+`ISL_EV_CMP_LSB+:FLW] & ~FRER_FIELD;
+    end
+    i_wm_time_reg <= s_wm_time;
+    key_d1_reg    <= cfg_key;
+    key_d2_reg    <= key_d1_reg;
+  end
+
+  // A write in the cycle of the pulse or the next would reach the shadow copy
+  // before the delayed pulse takes it, so it waits.
+  assign write_hold = cfg_apply || apply_d1_reg;
+
+  // =========================================================================
+  // Difference stage
+  // =========================================================================
+  // Subtractions only. The batch of the cycle before is the one the chain
+  // stage will hold when this batch reaches the match stage.
+  reg  [    N-1:0] d_valid_reg;
+  reg  [ N*TW-1:0] d_time_reg;
+  reg  [  N*2-1:0] d_port_reg;
+  reg  [    N-1:0] d_wm_item_reg;
+  reg  [N*FLW-1:0] d_fields_reg;
+  reg              d_wm_valid_reg;
+  reg  [   TW-1:0] d_wm_time_reg;
+  reg  [PR*RW-1:0] d_in_raw_reg;
+  reg  [ N*RW-1:0] d_in_wm_raw_reg;
+  reg  [PR*RW-1:0] d_cross_raw_reg;
+  reg  [ N*RW-1:0] d_cross_wm_raw_reg;
+
+  wire [PR*RW-1:0] in_raw;
+  wire [ N*RW-1:0] in_wm_raw;
+  wire [PR*RW-1:0] cross_raw;
+  wire [ N*RW-1:0] cross_wm_raw;
+
+  isl_trg_diff u_diff (
+      .cur_time    (i_time_reg),
+      .wm_time     (i_wm_time_reg),
+      .prev_time   (d_time_reg),
+      .in_raw      (in_raw),
+      .in_wm_raw   (in_wm_raw),
+      .cross_raw   (cross_raw),
+      .cross_wm_raw(cross_wm_raw)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      d_valid_reg    <= {N{1'b0}};
+      d_wm_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg    <= i_valid_reg;
+      d_wm_valid_reg <= i_wm_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    d_time_reg         <= i_time_reg;
+    d_port_reg         <= i_port_reg;
+    d_wm_item_reg      <= i_wm_item_reg;
+    d_fields_reg       <= i_fields_reg;
+    d_wm_time_reg      <= i_wm_time_reg;
+    d_in_raw_reg       <= in_raw;
+    d_in_wm_raw_reg    <= in_wm_raw;
+    d_cross_raw_reg    <= cross_raw;
+    d_cross_wm_raw_reg <= cross_wm_raw;
+  end
 
   // =========================================================================
   // Configuration adoption
@@ -119,10 +243,10 @@ module isl_trigger_seq (
   reg  [ N*DW-1:0] c_cross_wm_reg;
 
   wire             adopt = pending_reg && (c_view_reg != {N{1'b0}});
-  wire [ Q*CW-1:0] applied_next = cfg_apply ? shadow : applied_reg;
+  wire [ Q*CW-1:0] applied_next = apply_d2_reg ? shadow : applied_reg;
   wire [ Q*CW-1:0] active_next = adopt ? applied_reg : active_reg;
-  wire             pending_next = cfg_apply || (pending_reg && !adopt);
-  wire [  NSW-1:0] key_next = cfg_apply ? cfg_key : key_reg;
+  wire             pending_next = apply_d2_reg || (pending_reg && !adopt);
+  wire [  NSW-1:0] key_next = apply_d2_reg ? key_d2_reg : key_reg;
 
   // Magnitude order {greater, equal} as a tree of bit pairs. Written out so
   // that the depth stays logarithmic however much slack synthesis assumes.
@@ -153,8 +277,8 @@ module isl_trigger_seq (
   always @* begin
     seen = 1'b0;
     for (k = 0; k < N; k = k + 1) begin
-      key_rank = order(s_ev_data[k*EW+FW+:NSW], key_next);
-      if (s_ev_valid[k] && !s_ev_data[k*EW+WM_BIT] && key_rank != 2'b00) begin
+      key_rank = order(d_time_reg[k*TW+FW+:NSW], key_next);
+      if (d_valid_reg[k] && !d_wm_item_reg[k] && key_rank != 2'b00) begin
         seen = 1'b1;
       end
       view[k] = pending_next && seen;
@@ -178,28 +302,42 @@ module isl_trigger_seq (
   // =========================================================================
   // Match stage
   // =========================================================================
-  wire [ N*TW-1:0] slot_time;
-  wire [PR*DW-1:0] in_diff;
-  wire [ N*DW-1:0] in_wm_diff;
-  wire [PR*DW-1:0] cross_diff;
-  wire [ N*DW-1:0] cross_wm_diff;
-
-  genvar g;
-  generate
-    for (g = 0; g < N; g = g + 1) begin : g_slot
-      assign slot_time[g*TW+:TW] = s_ev_data[g*EW+:TW];
+  // Later minus earlier, as 48 bits of 2^-16 ns or the far flag. A token may
+  // lie below the events of its own batch, so a negative span counts as 0 and
+  // expires nothing.
+  function [DW-1:0] saturate;
+    input [RW-1:0] raw;
+    reg borrow;
+    reg near;
+    reg negative;
+    begin
+      borrow   = raw[48];
+      near     = borrow ? raw[50] : raw[49];
+      negative = borrow ? (raw[51] || raw[49]) : raw[51];
+      saturate = negative ? {DW{1'b0}} : {!near, raw[47:0]};
     end
-  endgenerate
+  endfunction
 
-  isl_trg_diff u_diff (
-      .cur_time     (slot_time),
-      .wm_time      (s_wm_time),
-      .prev_time    (c_time_reg),
-      .in_diff      (in_diff),
-      .in_wm_diff   (in_wm_diff),
-      .cross_diff   (cross_diff),
-      .cross_wm_diff(cross_wm_diff)
-  );
+  reg [PR*DW-1:0] in_diff;
+  reg [ N*DW-1:0] in_wm_diff;
+  reg [PR*DW-1:0] cross_diff;
+  reg [ N*DW-1:0] cross_wm_diff;
+  reg [N*FLW-1:0] slot_fields;
+
+  always @* begin
+    for (k = 0; k < PR; k = k + 1) begin
+      in_diff[k*DW+:DW]    = saturate(d_in_raw_reg[k*RW+:RW]);
+      cross_diff[k*DW+:DW] = saturate(d_cross_raw_reg[k*RW+:RW]);
+    end
+    for (k = 0; k < N; k = k + 1) begin
+      in_wm_diff[k*DW+:DW]    = saturate(d_in_wm_raw_reg[k*RW+:RW]);
+      cross_wm_diff[k*DW+:DW] = saturate(d_cross_wm_raw_reg[k*RW+:RW]);
+      slot_fields[k*FLW+:FLW] = d_fields_reg[k*FLW+:FLW];
+      if (s_vd_valid[k]) begin
+        slot_fields[k*FLW+VDL+:4] = s_vd_kinds[k*4+:4];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -207,18 +345,16 @@ module isl_trigger_seq (
       c_wm_valid_reg <= 1'b0;
       c_view_reg     <= {N{1'b0}};
     end else begin
-      c_valid_reg    <= s_ev_valid;
-      c_wm_valid_reg <= s_wm_valid;
+      c_valid_reg    <= d_valid_reg;
+      c_wm_valid_reg <= d_wm_valid_reg;
       c_view_reg     <= view;
     end
   end
 
   always @(posedge clk) begin
-    c_time_reg <= slot_time;
-    for (k = 0; k < N; k = k + 1) begin
-      c_wm_item_reg[k] <= s_ev_data[k*EW+WM_BIT];
-    end
-    c_wm_time_reg  <= s_wm_time;
+    c_time_reg     <= d_time_reg;
+    c_wm_item_reg  <= d_wm_item_reg;
+    c_wm_time_reg  <= d_wm_time_reg;
     c_cross_reg    <= cross_diff;
     c_cross_wm_reg <= cross_wm_diff;
   end
@@ -226,6 +362,8 @@ module isl_trigger_seq (
   // =========================================================================
   // Sequencers
   // =========================================================================
+  genvar g;
+
   generate
     for (g = 0; g < Q; g = g + 1) begin : g_seq
       wire [  N*S-1:0] match;
@@ -239,8 +377,10 @@ module isl_trigger_seq (
 
       isl_trg_match u_match (
           .clk          (clk),
-          .slot_valid   (s_ev_valid),
-          .slot_data    (s_ev_data),
+          .slot_valid   (d_valid_reg),
+          .slot_port    (d_port_reg),
+          .slot_wm      (d_wm_item_reg),
+          .slot_fields  (slot_fields),
           .slot_view    (view),
           .in_diff      (in_diff),
           .in_wm_diff   (in_wm_diff),
@@ -277,8 +417,8 @@ module isl_trigger_seq (
           .wm_expire        (wm_expire),
           .cfg_active       (active_reg[g*CW+:CW]),
           .cfg_applied      (applied_reg[g*CW+:CW]),
-          .arm_cmd          (arm_cmd[g]),
-          .disarm_cmd       (disarm_cmd[g]),
+          .arm_cmd          (arm_d2_reg[g]),
+          .disarm_cmd       (disarm_d2_reg[g]),
           .trig_out         (trig_out[g]),
           .notice_valid     (notice_valid[g]),
           .notice_take      (notice_take[g]),
@@ -336,12 +476,17 @@ module isl_trigger_seq (
   // =========================================================================
   // Counters and decision latency
   // =========================================================================
-  // The latency of a batch is that of its earliest event, measured in the
-  // cycle in which a firing on it would first be compared with core_time.
+  // The latency of a batch is that of its earliest event, measured with
+  // core_time of the cycle in which a firing on it would first be compared
+  // with it. That core_time is registered first, because the port arrives
+  // late in the cycle.
   reg          lat_valid_reg;
   reg          lat_late_valid_reg;
+  reg          lat_hold_valid_reg;
   reg [TW-1:0] lat_time_reg;
   reg [TW-1:0] lat_late_reg;
+  reg [TW-1:0] lat_hold_reg;
+  reg [TW-1:0] lat_core_reg;
   reg          lat_diff_valid_reg;
   reg [  32:0] lat_diff_reg;
   reg          first_found;
@@ -366,14 +511,15 @@ module isl_trigger_seq (
     end
   end
 
-  wire [48:0] lat_low = {1'b0, core_time[47:0]} - {1'b0, lat_late_reg[47:0]};
-  wire lat_near = lat_low[48] ? (core_time[79:48] == lat_late_reg[79:48] + 32'd1)
-                              : (core_time[79:48] == lat_late_reg[79:48]);
+  wire [48:0] lat_low = {1'b0, lat_core_reg[47:0]} - {1'b0, lat_hold_reg[47:0]};
+  wire lat_near = lat_low[48] ? (lat_core_reg[79:48] == lat_hold_reg[79:48] + 32'd1)
+                              : (lat_core_reg[79:48] == lat_hold_reg[79:48]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lat_valid_reg      <= 1'b0;
       lat_late_valid_reg <= 1'b0;
+      lat_hold_valid_reg <= 1'b0;
       lat_diff_valid_reg <= 1'b0;
       lat_max_reg        <= 32'd0;
       fires_reg          <= 32'd0;
@@ -381,7 +527,8 @@ module isl_trigger_seq (
     end else begin
       lat_valid_reg      <= first_found;
       lat_late_valid_reg <= lat_valid_reg;
-      lat_diff_valid_reg <= lat_late_valid_reg;
+      lat_hold_valid_reg <= lat_late_valid_reg;
+      lat_diff_valid_reg <= lat_hold_valid_reg;
       fires_reg          <= fires_reg + {29'd0, fire_sum};
       lates_reg          <= lates_reg + {29'd0, late_sum};
       if (lat_clear) begin
@@ -401,6 +548,8 @@ module isl_trigger_seq (
   always @(posedge clk) begin
     lat_time_reg <= first_time;
     lat_late_reg <= lat_time_reg;
+    lat_hold_reg <= lat_late_reg;
+    lat_core_reg <= core_time;
     lat_diff_reg <= {!lat_near, lat_low[47:16]};
   end
 

@@ -17,10 +17,18 @@
 // Saturating difference of two times: {far, 48 bits in 2^-16 ns}
 `define ISL_TRG_DIFF_W       49
 
+// Difference before saturation: {below, one above, equal, borrow, 48 bits},
+// the first three comparing the upper 32 bits of the two times
+`define ISL_TRG_RAW_W        52
+
 // Event fields by their low bit: CMP, ERR, GATE, PRE, FRER and TIN follow
 // each other from bit 85
 `define ISL_EV_PORT_LSB      80
 `define ISL_EV_CMP_LSB       85
+`define ISL_TRG_FIELDS_W     44
+
+// Place of the FRER verdict among the class fields
+`define ISL_TRG_FRER_LSB     36
 
 // Nominal core period {ns, frac}, 2.56 ns
 `define ISL_TRG_PERIOD       80'h0000_0000_0000_0002_8F5C

@@ -17,7 +17,8 @@ module tb;
     localparam TW = 80;
     localparam EW = `ISL_EV_W;
     localparam bit [TW-1:0] PERIOD = `ISL_TRG_PERIOD;
-    localparam int DECIDE = 3;
+    localparam int DECIDE = 5;
+    localparam int VERDICT = 2;
     localparam int MIN_CHECKS = 20000;
     localparam bit [19:0] WIN = 20'h06000;
     localparam int C_CMP = 0, C_PRE = 1, C_GATE = 2, C_FRER = 3, C_ERR = 4, C_TIN = 5;
@@ -41,6 +42,8 @@ module tb;
     reg  [  N*EW-1:0] ev_data = '0;
     reg               wm_valid = 1'b0;
     reg  [    TW-1:0] wm_time = '0;
+    reg  [     N-1:0] vd_valid = '0;
+    reg  [   N*4-1:0] vd_kinds = '0;
     wire [     Q-1:0] trig_out;
     wire              fire_valid;
     wire [       1:0] fire_seq;
@@ -68,6 +71,8 @@ module tb;
         .s_ev_data        (ev_data),
         .s_wm_valid       (wm_valid),
         .s_wm_time        (wm_time),
+        .s_vd_valid       (vd_valid),
+        .s_vd_kinds       (vd_kinds),
         .trig_out         (trig_out),
         .m_fire_valid     (fire_valid),
         .m_fire_seq       (fire_seq),
@@ -373,13 +378,13 @@ module tb;
         end
     end
 
-    // The model's state after each batch against the chain's, two cycles on
+    // The model's state after each batch against the chain's, four cycles on
     int unsigned hist_stage[$];
     bit [Q-1:0]  hist_armed[$];
     longint unsigned hist_cycle[$];
     always @(posedge clk) begin
         if (rst_n) begin
-            while (hist_cycle.size() != 0 && hist_cycle[0] + 2 == cycle) begin
+            while (hist_cycle.size() != 0 && hist_cycle[0] + 4 == cycle) begin
                 int unsigned st;
                 bit [Q-1:0] ar;
                 bit [Q-1:0] dut_armed;
@@ -430,18 +435,36 @@ module tb;
         d[108:101] = e.err;
         d[112:109] = e.gate;
         d[120:113] = e.pre;
-        d[124:121] = e.frer;
+        // the lane's own FRER field carries no verdict and must be ignored
+        d[124:121] = 4'($urandom);
         d[128:125] = e.tin;
         d[479:129] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                       $urandom, $urandom, $urandom};
         return d;
     endfunction
 
+    // Verdicts of the batches still on their way, newest first
+    bit [N-1:0]   vd_valid_q[VERDICT];
+    bit [N*4-1:0] vd_kinds_q[VERDICT];
+
     always @(posedge clk) begin
         #0.1;
         ev_valid  = '0;
         wm_valid  = 1'b0;
         cfg_apply = 1'b0;
+        vd_valid  = vd_valid_q[VERDICT-1];
+        vd_kinds  = vd_kinds_q[VERDICT-1];
+        for (int k = VERDICT - 1; k > 0; k--) begin
+            vd_valid_q[k] = vd_valid_q[k-1];
+            vd_kinds_q[k] = vd_kinds_q[k-1];
+        end
+        // a slot with no verdict, or with no event, has its kinds ignored
+        vd_valid_q[0] = '0;
+        for (int k = 0; k < N; k++) vd_kinds_q[0][k*4+:4] = 4'($urandom);
+        if (!rst_n) begin
+            vd_valid = '0;
+            for (int k = 0; k < VERDICT; k++) vd_valid_q[k] = '0;
+        end
         if (rst_n && stim_q.size() != 0) begin
             batch_t b;
             b = stim_q.pop_front();
@@ -453,6 +476,10 @@ module tb;
             for (int k = 0; k < b.n; k++) begin
                 ev_valid[k] = 1'b1;
                 ev_data[k*EW+:EW] = pack(b.ev[k]);
+                if (b.ev[k].frer != 0 || $urandom_range(0, 1)) begin
+                    vd_valid_q[0][k] = 1'b1;
+                    vd_kinds_q[0][k*4+:4] = b.ev[k].frer;
+                end
                 model_event(b.ev[k], cycle);
                 if (!b.ev[k].wm && core_at(cycle + DECIDE) - b.ev[k].t > {m_lat_max, 16'd0})
                     m_lat_max = (core_at(cycle + DECIDE) - b.ev[k].t) >> 16;

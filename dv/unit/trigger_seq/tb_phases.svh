@@ -404,6 +404,47 @@
         $display("INFO apply done at cycle %0d, checks %0d", cycle, checks);
     endtask
 
+    // A shadow write that meets an apply, in its cycle or the next, is left
+    // out of that apply and kept for the next one
+    task automatic phase_apply_write();
+        bit [TW-1:0] t;
+        batch_t b;
+        for (int late = 0; late < 2; late++) begin
+            clear_cfg(0);
+            write_seq(0, 0, 0, 100, 2);
+            write_stage(0, 0, stg(C_CMP, 4'b1111, 16'h0004));
+            apply_now();
+            arm(4'b0001);
+            write_stage(0, 0, stg(C_CMP, 4'b1111, 16'h0001));
+            drain(2);
+            b = empty_batch();
+            b.apply = 1;
+            b.key = lane_t[79:16];
+            send(b);
+            if (late) @(posedge clk);
+            reg_write(seq_base(0) + 12'h40, {16'h0002, 8'd0, 4'b1111, 1'b0, 3'(C_CMP)});
+            shadow[0].st[0].mask = 16'h0002;
+            t = lane_time(90, 0);
+            send_one(make_event(C_CMP, 1, 16'h0002, ns_after(t, 1)));
+            send_one(make_event(C_CMP, 2, 16'h0001, ns_after(t, 2)));
+            lane_t = ns_after(t, 2);
+            idle(4);
+            wait_outputs();
+            check(m_fires != 0 && !m_armed[0], $sformatf("apply and write %0d: fired on the applied values", late));
+            // the held write is in the next apply
+            apply_now();
+            arm(4'b0001);
+            t = lane_time(90, 0);
+            send_one(make_event(C_CMP, 1, 16'h0001, ns_after(t, 1)));
+            send_one(make_event(C_CMP, 2, 16'h0002, ns_after(t, 2)));
+            lane_t = ns_after(t, 2);
+            idle(4);
+            wait_outputs();
+            check(!m_armed[0], $sformatf("apply and write %0d: fired on the written values", late));
+        end
+        $display("INFO apply and write done at cycle %0d, checks %0d", cycle, checks);
+    endtask
+
     // Random configurations under five events a cycle
     task automatic random_cfg(input int q);
         int last;
@@ -538,6 +579,7 @@
         phase_step();
         phase_once();
         phase_apply();
+        phase_apply_write();
         phase_bunch(12);
         check_counters();
         phase_random(24);
