@@ -214,12 +214,38 @@ module isl_analysis (
   // =========================================================================
   // Trigger sequencers
   // =========================================================================
-  wire                       trig_rb_ack;
+  wire trig_rb_ack;
   wire [`ISL_REG_DATA_W-1:0] trig_rb_rdata;
 
   // The trigger-input rise flags are counted in the lane's registers, and
   // the watermark token carries only its time.
-  wire                       unused_tin = &{1'b0, tin_rise, lane_wm_data[`ISL_EVC_W-1:`ISL_TIME_W]};
+  wire unused_tin = &{1'b0, tin_rise, lane_wm_data[`ISL_EVC_W-1:`ISL_TIME_W]};
+
+  // FRER verdicts beside the batch. The FRER stage still carries them in its
+  // events, so they are given two cycles later, where a verdict register
+  // beside the lane will give them.
+  reg [`ISL_TRG_SLOTS-1:0] vd_valid_d1_reg;
+  reg [`ISL_TRG_SLOTS-1:0] vd_valid_d2_reg;
+  reg [`ISL_TRG_SLOTS*4-1:0] vd_kinds_d1_reg;
+  reg [`ISL_TRG_SLOTS*4-1:0] vd_kinds_d2_reg;
+  integer vd_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vd_valid_d1_reg <= {`ISL_TRG_SLOTS{1'b0}};
+      vd_valid_d2_reg <= {`ISL_TRG_SLOTS{1'b0}};
+    end else begin
+      vd_valid_d1_reg <= frer_ev_valid;
+      vd_valid_d2_reg <= vd_valid_d1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (vd_slot = 0; vd_slot < `ISL_TRG_SLOTS; vd_slot = vd_slot + 1) begin
+      vd_kinds_d1_reg[vd_slot*4+:4] <= frer_ev_data[vd_slot*`ISL_EV_W+`ISL_EV_CMP_LSB+`ISL_TRG_FRER_LSB+:4];
+    end
+    vd_kinds_d2_reg <= vd_kinds_d1_reg;
+  end
 
   isl_trigger_seq u_trigger_seq (
       .clk              (clk),
@@ -237,6 +263,8 @@ module isl_analysis (
       .s_ev_data        (frer_ev_data),
       .s_wm_valid       (frer_wm_valid),
       .s_wm_time        (frer_wm_time),
+      .s_vd_valid       (vd_valid_d2_reg),
+      .s_vd_kinds       (vd_kinds_d2_reg),
       .trig_out         (trig_out),
       .m_fire_valid     (fire_valid),
       .m_fire_seq       (fire_seq),
