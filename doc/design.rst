@@ -1032,12 +1032,17 @@ cross differences for the chain stage. It also forms every stage match, and it
 is the stage in which the event's ``ISL_EV_FRER`` field was used before, so the
 verdict register joins here: a stage of CLASS FRER matches when
 ``(verdict & MASK[3:0]) != 0``, its port is set in the port mask and the slot is
-an event. The field in the lane event is ignored. The chain stage is unchanged.
+an event. The field in the lane event is ignored. The chain stage keeps its
+function.
 
 The subtraction alone lies in D, and the 32-bit compare and the saturating
 select in the match stage. In the stage as first built the subtraction, the
 saturation and the fan-out of ``c_time_reg`` to the chain stage shared one
-cycle. The chain stage and the fire time are not changed by the split.
+cycle. The order of the upper 32 bits in D and every time compare of the chain
+stage are built as trees of bit pairs. The fire-time stage also forms the fire
+time less one period (0 when the fire time is below one period), so that in
+the cycles that follow ``core_time``, which comes from another unit, meets only
+a compare, and LAT_MAX is formed from a registered copy of ``core_time``.
 
 The configuration apply and the commands keep their place in lane order.
 ``cfg_apply`` and its key are delayed by two cycles, so the view of every slot

@@ -501,7 +501,9 @@ event_builder         event times, kinds and payload, mid-frame decisions
 trig_in               edges on the four inputs against the stated resolution
 event_lane            order, two releases per source, late events, tokens, LATCOMP
 trigger_seq           every trig_out edge to the cycle, windows, timers, thresholds,
-                      late firings, one firing per arm
+                      late firings, one firing per arm, FRER verdicts two cycles
+                      after their batch with noise in the lane's own FRER field,
+                      shadow writes in the cycle of an apply and the cycle after
 frer                  vector recovery against a C model, forwarding at every spacing,
                       token order, count-only frame ends, snapshot
 frer_verdict          verdict stages alone: every verdict, outcome, lost count and
@@ -632,9 +634,9 @@ same fraction. That it equals the event time plus the delay of the right
 configuration view is left to the unit test. ``trigger_seq-chain_reach``
 reaches the first edge at cycle 4, a late edge at cycle 4 and the decision of
 a second firing after a new arm at cycle 7, so the 14 cycles hold two whole
-firings. The solver takes about five minutes of processor time for the 14
-cycles and 4 minutes for the cover, because every stage term and both 660-bit
-configuration views are free.
+firings. The solver takes about ten minutes of processor time for the 14
+cycles and five minutes for the cover, because every stage term and both
+660-bit configuration views are free.
 
 The capture packer proof ``capture_packer-packer_count`` drives the whole
 unit, with its intake, planner, copier and staging writer, at its ports. The

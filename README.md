@@ -176,6 +176,7 @@ measured each.
 | Record time against the pin time, locked ports | within 0.031 ns | `make test-integ-smoke` |
 | Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
+| Synthesis of `isl_trigger_seq` alone, slow corner, 2,560 ps, half of the period on each side of its ports | 177,518 cells (18,654 flops); the clock is met with 26 ps to spare by the synthesis estimate, latest path in the fire-time stage from the event time to the fire time; the timing with longer wires and less repair misses by 568 ps, from the chain stage's view flags to a sequencer's remaining count | `make synth-unit UNIT=isl_trigger_seq` |
 | Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 88.5 ns | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 87.0 ns | `make test-trig-tin` |
 | Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | up to 106.3 ns, over the 100 ns default delay | `make test-anl-frer-trig` |
@@ -293,7 +294,12 @@ which gives each side of its ports half of the period.
   same design have put this miss between 27 and 204 ps. The estimate names
   only the worst path of a clock. A trial synthesis outside the make targets,
   with the FRER outputs registered, showed the sequencers' own stage from the
-  time compare to the crossing flags next. The receive clocks meet the period.
+  time compare to the crossing flags next. The sequencers now register the
+  lane's batch and subtract the slot times in a stage of their own. Alone
+  they meet the period by the estimate, but the timing that repeats it with
+  longer wires and less repair misses by 568 ps inside their stage chain
+  (`make synth-unit UNIT=isl_trigger_seq`). The whole design has not been
+  synthesized since. The receive clocks meet the period.
   A later `make synth` run with the one-period crossing bounds in place of the
   clock-group cut missed the core clock by 230 ps on a path between the gate
   mirrors of ports 0 and 1, where synthesis had shared equal registers of two
