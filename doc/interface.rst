@@ -4097,8 +4097,9 @@ cycles.
 
 Writing a 1 to bit ``i`` of ARM arms sequencer ``i`` at stage 0. Writing a 1 to
 bit ``i`` of DISARM disarms it. Both are commands, not shadowed settings. A
-command written in the first cycle of an access (the cycle before ``rb_ack``)
-applies to the events presented in that cycle and later. An ARM is refused
+command applies to the events presented in the cycle in which it is executed
+(the cycle before ``rb_ack``) and later. That is the first cycle of the access
+unless the write is held by a configuration apply (19.3). An ARM is refused
 while the sequencer's previous firing is still owed (notice not yet sent,
 output not yet asserted, or pulse not yet finished), which STATUS.BUSY shows.
 A DISARM does not cancel a firing that has been decided.

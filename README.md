@@ -177,7 +177,7 @@ measured each.
 | Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
 | Synthesis of `isl_trigger_seq` alone, slow corner, 2,560 ps, half of the period on each side of its ports | 177,518 cells (18,654 flops); the clock is met with 26 ps to spare by the synthesis estimate, latest path in the fire-time stage from the event time to the fire time; the timing with longer wires and less repair misses by 568 ps, from the chain stage's view flags to a sequencer's remaining count | `make synth-unit UNIT=isl_trigger_seq` |
-| Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 88.5 ns | `make test-trig-latency` |
+| Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 93.5 ns (LAT_MAX 94 ns) | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 87.0 ns | `make test-trig-tin` |
 | Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | up to 106.3 ns, over the 100 ns default delay | `make test-anl-frer-trig` |
 | Trigger outputs against event time plus delay, comparator and FRER stages | every comparator edge in its exact core cycle; FRER firings at 100 ns up to 3.9 ns late | `make test-trig-ontime` |
@@ -238,11 +238,13 @@ which gives each side of its ports half of the period.
   sub-cycle phase within 100 us, so two ports can disagree by up to 1.11 ns,
   over the 1.0 ns target (`test-top-timing-sweep`).
 - An event held in the FRER stage behind bunched analyzed frame ends of four
-  ports is decided up to 106 ns after its deciding octet, so a FRER trigger
+  ports is decided more than 100 ns after its deciding octet, so a FRER trigger
   with the 100 ns default delay fires late and is counted late
   (`test-anl-frer-trig`, and the FRER firings of `test-trig-ontime`,
   `test-trig-step-gate` and `test-anl-reset-port`). Every other event class
-  is decided within 88.5 ns.
+  is decided within 93.5 ns. The FRER figures were measured before the
+  sequencers gained their input register and difference stage, which add two
+  cycles (5.12 ns) on that path while FRER stays in it.
   The microarchitecture gives a FRER analyzer beside the event lane that
   removes this wait. Only its verdict stages are built, and they are tested
   alone (`test-unit-frer_verdict`, `test-unit-frer_verdict_global`) but are
