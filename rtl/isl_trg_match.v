@@ -6,27 +6,27 @@
 `include "isl_trigger_seq.vh"
 
 module isl_trg_match (
-    input  wire                                        clk,
+    input  wire                                                     clk,
     // event slots
-    input  wire [                  `ISL_TRG_SLOTS-1:0] slot_valid,
-    input  wire [                `ISL_TRG_SLOTS*2-1:0] slot_port,
-    input  wire [                  `ISL_TRG_SLOTS-1:0] slot_wm,
-    input  wire [`ISL_TRG_SLOTS*`ISL_TRG_FIELDS_W-1:0] slot_fields,
-    input  wire [                  `ISL_TRG_SLOTS-1:0] slot_view,
-    input  wire [  `ISL_TRG_PAIRS*`ISL_TRG_DIFF_W-1:0] in_diff,
-    input  wire [  `ISL_TRG_SLOTS*`ISL_TRG_DIFF_W-1:0] in_wm_diff,
+    input  wire [                               `ISL_TRG_SLOTS-1:0] slot_valid,
+    input  wire [                             `ISL_TRG_SLOTS*2-1:0] slot_port,
+    input  wire [                               `ISL_TRG_SLOTS-1:0] slot_wm,
+    input  wire [             `ISL_TRG_SLOTS*`ISL_TRG_FIELDS_W-1:0] slot_fields,
+    input  wire [                               `ISL_TRG_SLOTS-1:0] slot_view,
+    input  wire [               `ISL_TRG_PAIRS*`ISL_TRG_DIFF_W-1:0] in_diff,
+    input  wire [               `ISL_TRG_SLOTS*`ISL_TRG_DIFF_W-1:0] in_wm_diff,
     // configuration views, active and applied
-    input  wire [                  `ISL_TRG_CFG_W-1:0] cfg_active,
-    input  wire [                  `ISL_TRG_CFG_W-1:0] cfg_applied,
+    input  wire [                               `ISL_TRG_CFG_W-1:0] cfg_active,
+    input  wire [                               `ISL_TRG_CFG_W-1:0] cfg_applied,
     // precomputed terms, one cycle later
-    output reg  [  `ISL_TRG_SLOTS*`ISL_TRG_STAGES-1:0] m_match,
-    output reg  [`ISL_TRG_SLOTS*`ISL_TRG_STAGES*3-1:0] m_jump,
-    output reg  [                `ISL_TRG_SLOTS*3-1:0] m_last,
-    output reg  [  `ISL_TRG_STAGES*`ISL_TRG_SLOTS-1:0] m_thr_active,
-    output reg  [  `ISL_TRG_STAGES*`ISL_TRG_SLOTS-1:0] m_thr_applied,
-    output reg  [  `ISL_TRG_PAIRS*`ISL_TRG_STAGES-1:0] m_expire,
-    output reg  [  `ISL_TRG_PAIRS*`ISL_TRG_STAGES-1:0] m_block,
-    output reg  [  `ISL_TRG_SLOTS*`ISL_TRG_STAGES-1:0] m_wm_expire
+    output reg  [               `ISL_TRG_SLOTS*`ISL_TRG_STAGES-1:0] m_match,
+    output reg  [             `ISL_TRG_SLOTS*`ISL_TRG_STAGES*3-1:0] m_jump,
+    output reg  [                             `ISL_TRG_SLOTS*3-1:0] m_last,
+    output reg  [               `ISL_TRG_STAGES*`ISL_TRG_SLOTS-1:0] m_thr_active,
+    output reg  [`ISL_TRG_SLOTS*`ISL_TRG_STAGES*`ISL_TRG_SLOTS-1:0] m_thr_view,
+    output reg  [               `ISL_TRG_PAIRS*`ISL_TRG_STAGES-1:0] m_expire,
+    output reg  [               `ISL_TRG_PAIRS*`ISL_TRG_STAGES-1:0] m_block,
+    output reg  [               `ISL_TRG_SLOTS*`ISL_TRG_STAGES-1:0] m_wm_expire
 );
 
   localparam N = `ISL_TRG_SLOTS;
@@ -129,6 +129,7 @@ module isl_trg_match (
   reg [           N*3-1:0] last;
   reg [           S*N-1:0] thr_active;
   reg [           S*N-1:0] thr_applied;
+  reg [         N*S*N-1:0] thr_view;
   reg [         N*N*S-1:0] expire;
   reg [         N*N*S-1:0] block;
   reg [           N*S-1:0] wm_expire;
@@ -172,6 +173,13 @@ module isl_trg_match (
       thr_applied[s*N+:N] = thr_flags(cfg_applied[s*SCW+THR_LSB+:16]);
     end
 
+    // thresholds of a stage entered at slot j, under slot j's view
+    for (j = 0; j < N; j = j + 1) begin
+      for (s = 0; s < S; s = s + 1) begin
+        thr_view[(j*S+s)*N+:N] = slot_view[j] ? thr_applied[s*N+:N] : thr_active[s*N+:N];
+      end
+    end
+
     // window and timer of a stage entered at slot j, seen by slot k
     for (j = 0; j < N; j = j + 1) begin
       view_cfg = slot_view[j] ? cfg_applied : cfg_active;
@@ -194,14 +202,14 @@ module isl_trg_match (
   wire unused_thr = &{1'b0, stage_cfg[`ISL_TRG_SC_THR]};
 
   always @(posedge clk) begin
-    m_match       <= match;
-    m_jump        <= jump;
-    m_last        <= last;
-    m_thr_active  <= thr_active;
-    m_thr_applied <= thr_applied;
-    m_expire      <= expire;
-    m_block       <= block;
-    m_wm_expire   <= wm_expire;
+    m_match      <= match;
+    m_jump       <= jump;
+    m_last       <= last;
+    m_thr_active <= thr_active;
+    m_thr_view   <= thr_view;
+    m_expire     <= expire;
+    m_block      <= block;
+    m_wm_expire  <= wm_expire;
   end
 
 endmodule

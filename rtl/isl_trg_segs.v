@@ -8,14 +8,12 @@
 module isl_trg_segs (
     // batch in the chain stage
     input  wire [                               `ISL_TRG_SLOTS-1:0] slot_valid,
-    input  wire [                               `ISL_TRG_SLOTS-1:0] slot_view,
     input  wire                                                     wm_valid,
     // precomputed terms
     input  wire [               `ISL_TRG_SLOTS*`ISL_TRG_STAGES-1:0] match,
     input  wire [             `ISL_TRG_SLOTS*`ISL_TRG_STAGES*3-1:0] jump,
     input  wire [                             `ISL_TRG_SLOTS*3-1:0] last,
-    input  wire [               `ISL_TRG_STAGES*`ISL_TRG_SLOTS-1:0] thr_active,
-    input  wire [               `ISL_TRG_STAGES*`ISL_TRG_SLOTS-1:0] thr_applied,
+    input  wire [`ISL_TRG_SLOTS*`ISL_TRG_STAGES*`ISL_TRG_SLOTS-1:0] thr_view,
     input  wire [               `ISL_TRG_PAIRS*`ISL_TRG_STAGES-1:0] expire,
     input  wire [               `ISL_TRG_PAIRS*`ISL_TRG_STAGES-1:0] block,
     input  wire [               `ISL_TRG_SLOTS*`ISL_TRG_STAGES-1:0] wm_expire,
@@ -64,7 +62,7 @@ module isl_trg_segs (
         localparam integer NEXT = (s + 1) % S;
         localparam [2:0] ENTRY = j;
 
-        wire [            N-1:0] reach_at = slot_view[j] ? thr_applied[s*N+:N] : thr_active[s*N+:N];
+        wire [            N-1:0] reach_at = thr_view[(j*S+s)*N+:N];
 
         // entered by a completion, reference at slot j
         wire [            N-1:0] slot_timeout;

@@ -370,30 +370,30 @@ module isl_trigger_seq (
       wire [N*S*3-1:0] jump;
       wire [  N*3-1:0] last;
       wire [  S*N-1:0] thr_active;
-      wire [  S*N-1:0] thr_applied;
+      wire [N*S*N-1:0] thr_view;
       wire [ PR*S-1:0] expire;
       wire [ PR*S-1:0] block;
       wire [  N*S-1:0] wm_expire;
 
       isl_trg_match u_match (
-          .clk          (clk),
-          .slot_valid   (d_valid_reg),
-          .slot_port    (d_port_reg),
-          .slot_wm      (d_wm_item_reg),
-          .slot_fields  (slot_fields),
-          .slot_view    (view),
-          .in_diff      (in_diff),
-          .in_wm_diff   (in_wm_diff),
-          .cfg_active   (active_next[g*CW+:CW]),
-          .cfg_applied  (applied_next[g*CW+:CW]),
-          .m_match      (match),
-          .m_jump       (jump),
-          .m_last       (last),
-          .m_thr_active (thr_active),
-          .m_thr_applied(thr_applied),
-          .m_expire     (expire),
-          .m_block      (block),
-          .m_wm_expire  (wm_expire)
+          .clk         (clk),
+          .slot_valid  (d_valid_reg),
+          .slot_port   (d_port_reg),
+          .slot_wm     (d_wm_item_reg),
+          .slot_fields (slot_fields),
+          .slot_view   (view),
+          .in_diff     (in_diff),
+          .in_wm_diff  (in_wm_diff),
+          .cfg_active  (active_next[g*CW+:CW]),
+          .cfg_applied (applied_next[g*CW+:CW]),
+          .m_match     (match),
+          .m_jump      (jump),
+          .m_last      (last),
+          .m_thr_active(thr_active),
+          .m_thr_view  (thr_view),
+          .m_expire    (expire),
+          .m_block     (block),
+          .m_wm_expire (wm_expire)
       );
 
       isl_trg_chain u_chain (
@@ -411,7 +411,7 @@ module isl_trigger_seq (
           .jump             (jump),
           .last             (last),
           .thr_active       (thr_active),
-          .thr_applied      (thr_applied),
+          .thr_view         (thr_view),
           .expire           (expire),
           .block            (block),
           .wm_expire        (wm_expire),
