@@ -142,6 +142,38 @@ module isl_trg_chain (
     end
   endfunction
 
+  // Sum of two times with a carry in, by a parallel prefix. Synthesis left to
+  // itself built ripple chains for the time sums here, which missed the period.
+  function [TW:0] sum;
+    input [TW:0] a;
+    input [TW:0] b;
+    input carry_in;
+    reg     [TW:0] propagate;
+    reg     [TW:0] group_gen;
+    reg     [TW:0] group_prop;
+    reg     [TW:0] gen_next;
+    reg     [TW:0] prop_next;
+    integer        bit_index;
+    integer        span;
+    begin
+      propagate    = a ^ b;
+      group_prop   = propagate;
+      group_gen    = a & b;
+      group_gen[0] = group_gen[0] | (propagate[0] & carry_in);
+      for (span = 1; span <= TW; span = span * 2) begin
+        gen_next  = group_gen;
+        prop_next = group_prop;
+        for (bit_index = span; bit_index <= TW; bit_index = bit_index + 1) begin
+          gen_next[bit_index]  = group_gen[bit_index] | (group_prop[bit_index] & group_gen[bit_index-span]);
+          prop_next[bit_index] = group_prop[bit_index] & group_prop[bit_index-span];
+        end
+        group_gen  = gen_next;
+        group_prop = prop_next;
+      end
+      sum = propagate ^ {group_gen[TW-1:0], carry_in};
+    end
+  endfunction
+
   // =========================================================================
   // Sequencer state
   // =========================================================================
@@ -336,8 +368,9 @@ module isl_trg_chain (
   wire [1:0] entry_mode = entry_cfg[st*SCW+MODE_LSB+:2];
   wire [  `ISL_TRG_QC_W-1:0] fire_qc = fire_view ? cfg_applied[QCL+:`ISL_TRG_QC_W] : cfg_active[QCL+:`ISL_TRG_QC_W];
   wire fire_stop = fire_qc[STOP_BIT];
-  wire unused_bits = &{1'b0, fire_qc[2:0], wm_rank[0]};
-  wire [TW-1:0] limit_next = ref_time_reg + {32'd0, prev_limit_reg, 16'd0};
+
+  wire [TW:0] limit_sum = sum({1'b0, ref_time_reg}, {33'd0, prev_limit_reg, 16'd0}, 1'b0);
+  wire [TW-1:0] limit_next = limit_sum[TW-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -395,15 +428,21 @@ module isl_trg_chain (
   // The edge is due when core_time plus one period reaches the fire time. The
   // period is taken off the fire time instead, so core_time, which arrives
   // late in the cycle, meets only a compare. A fire time below one period
-  // rises at once, as the sum would.
-  localparam [TW:0] PERIOD_WIDE = {1'b0, `ISL_TRG_PERIOD};
+  // rises at once, as the sum would. The period's complement enters as a third
+  // operand, reduced by one row of full adders.
+  localparam [TW:0] PERIOD_COMPLEMENT = ~{1'b0, `ISL_TRG_PERIOD};
 
-  wire [TW-1:0] fire_sum = fire_event_reg + {32'd0, fire_delay_reg, 16'd0};
-  wire [  TW:0] ahead_sum = {1'b0, fire_event_reg} + {33'd0, fire_delay_reg, 16'd0} - PERIOD_WIDE;
-  wire [   1:0] ahead_rank = time_order(core_time, fire_ahead_reg);
-  wire [   1:0] fire_rank = time_order(core_time, fire_time_reg);
-  wire          rise = pend_reg && (ahead_rank != 2'b00);
-  wire          late_now = fire_rank != 2'b00;
+  wire [TW:0] delay_wide = {33'd0, fire_delay_reg, 16'd0};
+  wire [TW:0] event_wide = {1'b0, fire_event_reg};
+  wire [TW:0] ahead_bits = event_wide ^ delay_wide ^ PERIOD_COMPLEMENT;
+  wire [  TW:0] ahead_carries = (event_wide & delay_wide) | (event_wide & PERIOD_COMPLEMENT) |
+                                (delay_wide & PERIOD_COMPLEMENT);
+  wire [TW:0] fire_sum = sum(event_wide, delay_wide, 1'b0);
+  wire [TW:0] ahead_sum = sum(ahead_bits, {ahead_carries[TW-1:0], 1'b0}, 1'b1);
+  wire [1:0] ahead_rank = time_order(core_time, fire_ahead_reg);
+  wire [1:0] fire_rank = time_order(core_time, fire_time_reg);
+  wire rise = pend_reg && (ahead_rank != 2'b00);
+  wire late_now = fire_rank != 2'b00;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -424,7 +463,7 @@ module isl_trg_chain (
         pend_reg       <= 1'b1;
         first_reg      <= 1'b1;
         event_time_reg <= fire_event_reg;
-        fire_time_reg  <= fire_sum;
+        fire_time_reg  <= fire_sum[TW-1:0];
         fire_ahead_reg <= ahead_sum[TW] ? {TW{1'b0}} : ahead_sum[TW-1:0];
         width_reg      <= (fire_width_reg == 16'd0) ? 16'd1 : fire_width_reg;
         stop_reg       <= fire_stop_reg;
@@ -462,5 +501,7 @@ module isl_trg_chain (
   assign armed             = armed_reg;
   assign stage             = stage_reg;
   assign busy              = busy_now;
+
+  wire unused_bits = &{1'b0, fire_qc[2:0], wm_rank[0], fire_sum[TW], ahead_carries[TW], limit_sum[TW]};
 
 endmodule

@@ -41,6 +41,39 @@ module isl_trg_diff (
     end
   endfunction
 
+  // Low 48 bits of later minus earlier with the borrow on top. The borrows
+  // are formed by a parallel prefix, because synthesis left to itself built
+  // a ripple chain here that missed the period.
+  function [48:0] difference;
+    input [47:0] later;
+    input [47:0] earlier;
+    reg     [47:0] propagate;
+    reg     [47:0] group_gen;
+    reg     [47:0] group_prop;
+    reg     [47:0] gen_next;
+    reg     [47:0] prop_next;
+    integer        bit_index;
+    integer        span;
+    begin
+      propagate = ~(later ^ earlier);
+      group_prop = propagate;
+      group_gen = later & ~earlier;
+      // the carry in of the two's complement
+      group_gen[0] = group_gen[0] | propagate[0];
+      for (span = 1; span < 48; span = span * 2) begin
+        gen_next  = group_gen;
+        prop_next = group_prop;
+        for (bit_index = span; bit_index < 48; bit_index = bit_index + 1) begin
+          gen_next[bit_index]  = group_gen[bit_index] | (group_prop[bit_index] & group_gen[bit_index-span]);
+          prop_next[bit_index] = group_prop[bit_index] & group_prop[bit_index-span];
+        end
+        group_gen  = gen_next;
+        group_prop = prop_next;
+      end
+      difference = {!group_gen[47], propagate ^ {group_gen[46:0], 1'b1}};
+    end
+  endfunction
+
   // Later minus earlier in the low 48 bits, with the borrow, and the order of
   // the upper 32 bits formed beside the subtraction. The saturation that
   // needs both is left to the next stage.
@@ -53,7 +86,7 @@ module isl_trg_diff (
     reg        above_one;
     reg        below;
     begin
-      low       = {1'b0, later[47:0]} - {1'b0, earlier[47:0]};
+      low       = difference(later[47:0], earlier[47:0]);
       rank      = order(later[79:48], earlier[79:48]);
       equal     = rank[0];
       above_one = later[79:48] == earlier[79:48] + 32'd1;
