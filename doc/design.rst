@@ -1039,7 +1039,9 @@ The subtraction alone lies in D, and the 32-bit compare and the saturating
 select in the match stage. In the stage as first built the subtraction, the
 saturation and the fan-out of ``c_time_reg`` to the chain stage shared one
 cycle. The order of the upper 32 bits in D and every time compare of the chain
-stage are built as trees of bit pairs. The fire-time stage also forms the fire
+stage are built as trees of bit pairs, and the subtraction of D, the window
+limit and the fire times as parallel prefixes, because synthesis otherwise
+built ripple chains there. The fire-time stage also forms the fire
 time less one period (0 when the fire time is below one period), so that in
 the cycles that follow ``core_time``, which comes from another unit, meets only
 a compare, and LAT_MAX is formed from a registered copy of ``core_time``.

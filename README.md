@@ -176,7 +176,7 @@ measured each.
 | Record time against the pin time, locked ports | within 0.031 ns | `make test-integ-smoke` |
 | Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
-| Synthesis of `isl_trigger_seq` alone, slow corner, 2,560 ps, half of the period on each side of its ports | 177,518 cells (18,654 flops); the clock is met with 26 ps to spare by the synthesis estimate, latest path in the fire-time stage from the event time to the fire time; the timing with longer wires and less repair misses by 568 ps, from the chain stage's view flags to a sequencer's remaining count | `make synth-unit UNIT=isl_trigger_seq` |
+| Synthesis of `isl_trigger_seq` alone, slow corner, 2,560 ps, half of the period on each side of its ports | 180,525 cells (19,006 flops); the clock is met with 77 ps to spare by the synthesis estimate, latest path in the chain stage from a stage's time to the window limit; the timing with longer wires and less repair misses by 275 ps, from the chain stage's slot valid flags to a sequencer's remaining count | `make synth-unit UNIT=isl_trigger_seq` |
 | Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 93.5 ns (LAT_MAX 94 ns) | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 87.0 ns | `make test-trig-tin` |
 | Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | up to 106.3 ns, over the 100 ns default delay | `make test-anl-frer-trig` |
@@ -299,7 +299,7 @@ which gives each side of its ports half of the period.
   time compare to the crossing flags next. The sequencers now register the
   lane's batch and subtract the slot times in a stage of their own. Alone
   they meet the period by the estimate, but the timing that repeats it with
-  longer wires and less repair misses by 568 ps inside their stage chain
+  longer wires and less repair misses by 275 ps inside their stage chain
   (`make synth-unit UNIT=isl_trigger_seq`). The whole design has not been
   synthesized since. The receive clocks meet the period.
   A later `make synth` run with the one-period crossing bounds in place of the
