@@ -345,3 +345,32 @@ alone, and the rest of the plan is not built.
      - minor
      - The late-event rule gives the exception, and the microarchitecture compares the design's 88.48 ns with the 87.04 ns allocated, hop by hop
      - Document review
+
+The following table lists the findings of the review of the sequencers' split
+into an input register, a difference stage and a match stage that takes the
+FRER verdicts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 10 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SQ-01
+     - With the FRER stage still in the event path, the specification's figures for the sequencers describe a block in which FRER lies beside the lane
+     - moderate
+     - The sequencers are joined to FRER's verdict register with FRER beside the lane, and the figures hold for that block. Until then the verdicts are given two cycles after the FRER stage's batch
+     - ``unit/trigger_seq`` (verdicts two cycles after their batch, noise in the lane's own FRER field). ``anl/frer-trig`` and ``trig/ontime`` pass on the joined block with FRER beside the lane (FRER decisions within 90.95 ns)
+   * - SQ-02
+     - The TRIGGER marker order limit was not derived again for the sequencers' two added cycles, and the two documents gave different counts
+     - moderate
+     - The notice reaches the packer in the 13th cycle after the event is due, plus the lane wait, and the limit is ``D_rec + 12.8 - L_evt - 2.56 x (13 + W)``, 100.9 ns for a wait of up to one cycle
+     - ``trig/latcomp-marker`` runs at 89 ns, below the limit. A run at the limit is not written
+   * - SQ-03
+     - The edge compare takes the period as 0x2_8F5C units of 2^-16 ns. In a cycle that advances by 0x2_8F5D, a fire time one unit above ``core_time`` plus 0x2_8F5C gets its edge one cycle late
+     - minor
+     - Not changed in the logic. The specification states the exception
+     - Not tested. The unit testbench advances ``core_time`` by 0x2_8F5C in every cycle

@@ -3906,16 +3906,20 @@ waits one cycle. Later decisions are late firings (19.2.5).
 No record at or after a trigger's time may reach the capture packer ahead of
 its TRIGGER marker. A record of time ``t`` is presented no earlier than the
 cycle whose ``core_time`` is ``t + D_rec + 12.8`` ns (the five-cycle delay of
-the record lane). A trigger decided on an event of time ``t`` reaches the
-packer no later than ``t + L_evt + LATCOMP + 2.56 x (10 + F + W)`` ns, with
-one cycle for the notice and LATCOMP the largest of the four ports. A late
+the record lane). An event of time ``t`` is due in a cycle ``c`` whose
+``core_time`` lies below ``t + L_evt + LATCOMP + 2.56`` ns, with LATCOMP the
+largest of the four ports. The lane presents it in cycle ``c + 3 + W`` and the
+sequencers decide five cycles later, so a notice on it reaches the packer no
+later than cycle ``c + 12 + W``: one cycle for the notice and up to three
+while other sequencers' notices leave first (19.2.6). That cycle's
+``core_time`` lies below ``t + L_evt + LATCOMP + 2.56 x (13 + W)`` ns. A late
 event adds no time, because its raised time lies at or above the bound. The
-rule holds when
+notice therefore arrives before the first such record when
 
-``LATCOMP <= D_rec - L_evt - 12.8 - 2.56 x (F + W - 2)`` ns.
+``LATCOMP <= D_rec + 12.8 - L_evt - 2.56 x (13 + W)`` ns.
 
 ``D_rec`` is 192 ns, so the marker order holds while LATCOMP stays at or below
-93 ns for ``F`` up to 8 and ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
+100.9 ns for ``W`` up to 1. The longer ``D_rec`` adds 64 ns of
 wait to every record, 245 octets per port at the worst record rate of
 30.6 Gb/s, which the 32 KiB record buffer absorbs.
 
@@ -4065,8 +4069,12 @@ The decision cycle is the fifth core cycle after the cycle in which the lane
 presents the event. In that cycle ``F`` is first compared with ``core_time``.
 ``trig_out[i]`` is asserted from the first cycle after the decision cycle whose
 ``core_time`` is at or after ``F``, for WIDTH cycles (0 counts as 1). The
-comparison uses ``core_time`` plus the nominal period of 2.56 ns, so the edge
-lands in that cycle as long as the time base runs at its nominal increment. A
+comparison uses ``core_time`` plus the nominal period of 2.56 ns, taken as
+0x2_8F5C in units of 2^-16 ns, so the edge lands in that cycle as long as the
+time base runs at its nominal increment. Because the nominal increment is not
+a whole number of such units, the time base advances by 0x2_8F5D in some
+cycles. When such a cycle follows and ``F`` lies exactly one unit above
+``core_time`` plus 0x2_8F5C, the edge comes one cycle late. A
 slew moves the edge by at most the slew's change of one period.
 
 19.2.5 Late firings
