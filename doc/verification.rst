@@ -634,9 +634,10 @@ same fraction. That it equals the event time plus the delay of the right
 configuration view is left to the unit test. ``trigger_seq-chain_reach``
 reaches the first edge at cycle 4, a late edge at cycle 4 and the decision of
 a second firing after a new arm at cycle 7, so the 14 cycles hold two whole
-firings. The solver takes about ten minutes of processor time for the 14
-cycles and five minutes for the cover, because every stage term and both
-660-bit configuration views are free.
+firings. The solver takes about 30 minutes of processor time for the 14
+cycles and six minutes for the cover, because every stage term and both
+660-bit configuration views are free. The proof took about five minutes before
+the fire times and the window limit were written out as prefix sums.
 
 The capture packer proof ``capture_packer-packer_count`` drives the whole
 unit, with its intake, planner, copier and staging writer, at its ports. The
