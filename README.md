@@ -180,7 +180,7 @@ measured each.
 | Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 93.5 ns (LAT_MAX 94 ns) | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 87.0 ns | `make test-trig-tin` |
 | Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | up to 106.3 ns, over the 100 ns default delay | `make test-anl-frer-trig` |
-| Trigger outputs against event time plus delay, comparator and FRER stages | every comparator edge in its exact core cycle; FRER firings at 100 ns up to 3.9 ns late | `make test-trig-ontime` |
+| Trigger outputs against event time plus delay, comparator and FRER stages | every comparator edge in its exact core cycle; FRER firings at 100 ns up to 5.9 ns late | `make test-trig-ontime` |
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
@@ -242,9 +242,10 @@ which gives each side of its ports half of the period.
   with the 100 ns default delay fires late and is counted late
   (`test-anl-frer-trig`, and the FRER firings of `test-trig-ontime`,
   `test-trig-step-gate` and `test-anl-reset-port`). Every other event class
-  is decided within 93.5 ns. The FRER figures were measured before the
-  sequencers gained their input register and difference stage, which add two
-  cycles (5.12 ns) on that path while FRER stays in it.
+  is decided within 93.5 ns. The FRER figures other than those of
+  `test-trig-ontime` were measured before the sequencers gained their input
+  register and difference stage, which add two cycles (5.12 ns) on that path
+  while FRER stays in it.
   The microarchitecture gives a FRER analyzer beside the event lane that
   removes this wait. Only its verdict stages are built, and they are tested
   alone (`test-unit-frer_verdict`, `test-unit-frer_verdict_global`) but are
