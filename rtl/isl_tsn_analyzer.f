@@ -33,7 +33,11 @@ rtl/isl_event_merger.v
 rtl/isl_evl_fifo.v
 rtl/isl_evl_regs.v
 rtl/isl_frer.v
+rtl/isl_frer_cnt_add.v
+rtl/isl_frer_cnt_queue.v
+rtl/isl_frer_cnt_wb.v
 rtl/isl_frer_count.v
+rtl/isl_frer_counts.v
 rtl/isl_frer_events.v
 rtl/isl_frer_lost.v
 rtl/isl_frer_pipe.v
