@@ -525,6 +525,12 @@ module tb;
           '{op: OP_READ, handle: hot[0], default: 0});
   endtask
 
+  // A request that never completes would hold settle() forever
+  initial begin
+    #(2.56ns * 400000);
+    $fatal(1, "time-out after 400,000 cycles");
+  end
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
