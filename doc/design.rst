@@ -938,10 +938,11 @@ been read. Every offset acknowledges, and an offset without a register reads 0.
 
 This chapter is the plan for a FRER analyzer beside the event lane, which
 removes the FRER event queue from the event path. Only its verdict stages V1,
-V2, C1 and C2 are built (``isl_frer_verdict`` with ``isl_frer_terms``,
-``isl_frer_chain``, ``isl_frer_rowbuild`` and ``isl_frer_loss``), and they are
-tested alone. The row table, stage G, the lane interface, the counter memory
-pipeline and the sequencers' verdict join are not built. The block therefore
+V2, C1 and C2 (``isl_frer_verdict`` with ``isl_frer_terms``,
+``isl_frer_chain``, ``isl_frer_rowbuild`` and ``isl_frer_loss``) and its
+counter pipeline (``isl_frer_counts``, 8.6) are built, and they are tested
+alone. The row table, stage G, the lane interface and the sequencers' verdict
+join are not built. The block therefore
 still contains the FRER analyzer with its event queue, as chapter 7 and the
 specification describe it, and every figure of this chapter is a figure of
 the plan. Section 8.12 lists the planned ports and 8.13 the changes that the
@@ -1205,16 +1206,109 @@ that leave the window at that slot and were never received, from G's row, the
 base and origin that V2 chose and the sequence numbers of the passed
 predecessors. It uses the same three conditions as the verdict, so the count is
 not 0 exactly when LOST is set. C2 counts the mask, giving LOST for that slot.
-C2 places one count request per counted frame end, in slot order, into the
-32-entry request queue together with the commands of section 8.7. The room
-that V2 checks for a batch is the free space of the queue less the requests
-still in C1 and C2 (up to twelve), because those land first. Requests are issued one per cycle into the counter
-memory's pipeline, which reads the counter row, adds the counts, takes the
-snapshot copy when the key requires it, and writes the row back through an
-eight-row buffer. It forwards a counter row from the youngest earlier update
-of the same stream, as the present pipeline does (section 20.4.2 of the
-specification). The counter memory is single-port and has its own
-address and enable.
+
+The counter side is built as ``isl_frer_counts`` with ``isl_frer_cnt_queue``,
+``isl_frer_cnt_wb`` and ``isl_frer_cnt_add``, and is tested alone
+(``unit/frer_counts``). No top instantiates it yet. It has one request queue
+of 32 entries, a counter pipeline on the counter memory, an eight-row
+write-back buffer and the clearing walk of that memory.
+
+The stage that admits a batch (G) claims one place for every counted frame
+end of the batch and one for its command, and admits the batch only when the
+claim is no more than the room ``m_room``. The room is a counter of the
+places not yet promised. It starts at 32, loses every claim in the cycle of
+the claim and gains one place for every request issued. Requests still in
+C1 and C2, and those in the intake register, therefore all hold places, and
+the room stays exact for any number of cycles between the claim and the
+queue. A batch that does not fit passes as section 20.6.2 of the
+specification gives.
+
+In the cycle in which C2's lost counts are valid, the requests of the batch
+are presented in six slots, the frame ends in slot order and the command in
+slot 5. The following table lists the fields of a request
+(``ISL_FRER_CQ_*``).
+
+============  =====  ========================================================
+Field         Bits   Meaning
+============  =====  ========================================================
+OP            2      0 counted frame end, or the CMD code of the command
+HANDLE        12     stream
+TIME          64     frame time in ns
+LEN           14     WIRELEN
+PASSED        1      the frame passed
+DUP           1      the frame is a duplicate
+OOO           1      the frame passed out of order
+ROGUE         1      the frame is rogue
+RESET         1      the frame reset the stream by the timeout
+LOST          8      lost count of the slot from C2
+SNAP          1      READ of the snapshot view (CMD.SNAP)
+============  =====  ========================================================
+
+A counted frame end that is not analyzed has every verdict bit and LOST
+zero. The slots are registered and written into the queue in the next cycle,
+so the write offsets and the entry decode start from flops. A cycle whose
+requests do not fit would drop all of them, which the claim rules out and
+the unit's checker asserts.
+
+The following table gives the stages of one request. A request is issued
+when the queue holds one, the walk is over, and the buffer's rows plus the
+writing requests in stages R, C and W number fewer than eight.
+
+=====  =====  =============================================================
+Cycle  Stage  Work
+=====  =====  =============================================================
+0      I      issue, counter row read for a counted frame end or a READ
+1      R      row from stage W when it holds the stream, else from the
+              buffer, else from the memory
+2      C      row from stage W when it holds the stream (the request issued
+              one cycle before), counts added, snapshot copy, READ view
+3      W      finished row in the stage register, into the buffer at the
+              end of the cycle. DONE and the READ result are valid
+=====  =====  =============================================================
+
+Counted frame ends and CLEAR write back, and READ and SET_TIMEOUT do not.
+CLEAR needs no read, because its row is all zero. The buffer keeps one row
+per stream by merging a new row into a waiting one, except into the head
+while it drains. It drains its oldest row in every cycle with no issue, and
+a row stays visible to the lookup until the end of that cycle. The following
+table gives where a request B takes the update of an earlier request A of
+the same stream that writes back, by the cycles between their issues.
+
+=======  ===================================
+Spacing  Where B takes A's update
+=======  ===================================
+1        B's stage C, A in W
+2        B's stage R, A in W
+3+       B's stage R, buffer or memory
+=======  ===================================
+
+Both forward selects are formed a cycle ahead and registered, so stage C
+starts from flops with a 2:1 select in front of the eight 64-bit adds. The
+snapshot copy compares UPDATED and the frame time with the key held in the
+unit (``m_key``), which a ``snap_valid`` pulse sets for the requests that
+reach stage C from the next cycle on.
+
+After reset the unit writes a zero row to every stream, one per cycle, for
+4,096 cycles, and ``m_init`` is set meanwhile. The state memory has a walk of
+its own of the same length from the same reset. No request may be claimed or
+presented while ``m_init`` is set.
+
+The following table lists the outputs of the unit. Every output is a flop.
+
+===================  =====  ===================================================
+Port                 Width  Description
+===================  =====  ===================================================
+``m_room``           6      places not yet claimed
+``m_key_valid``      1      a snapshot key has been received since reset
+``m_key``            64     snapshot key, monotonic ns
+``m_done``           1      a command's request has passed stage C
+``m_read_valid``     1      with ``m_done``, for a READ
+``m_read_updated``   64     UPDATED as the READ found it
+``m_read_counters``  512    live counters, or the snapshot view for SNAP
+``m_init``           1      the clearing walk runs
+``m_queue_used``     6      requests in the queue
+``m_wb_used``        4      rows in the write-back buffer
+===================  =====  ===================================================
 
 8.7 Commands
 ------------

@@ -329,7 +329,7 @@ alone, and the rest of the plan is not built.
      - The request-queue room check at V2 ignores the requests in C1 and C2, so 38 requests can land in 32 places
      - minor
      - The room counts the requests still in C1 and C2
-     - Not written. Planned: ``unit/frer`` at overload with three full batches in a row
+     - ``unit/frer_counts`` claims room for batches of up to six requests one to six cycles ahead of them, at rates past what the pipeline sustains, and its checker asserts that no claim exceeds the room and no request is dropped at the queue. The room is not yet tested with stage G, which is not built
    * - FR-13
      - The worked wrap case gives wrong sequence numbers for the positions that leave
      - minor

@@ -4462,7 +4462,8 @@ copied to the snapshot copies before the frame end is applied. A snapshot read
 (20.5.1) returns the copies when ``UPDATED >= K`` and the live values
 otherwise, so a stream not updated since the key reads its live values. Before
 the first key, snapshot reads return the live values. The key takes effect for
-frame ends that reach stage C from the cycle after the pulse. The statistics
+the requests that reach stage C of the counter pipeline (20.4.1) from the
+cycle after the pulse. The statistics
 unit arms a key before any event at or after it can reach the unit, which the
 lane's lag provides.
 
@@ -4491,69 +4492,63 @@ register, and all of them together, belong to the same update.
 20.4.1 Stages
 ~~~~~~~~~~~~~
 
-Counted frame ends and commands enter one request queue of 32 entries, in the
-order given in 20.4.3. One request is issued per cycle. A request passes the
+The verdict and the new state of an analyzed frame end are decided beside the
+lane, and its counts are applied later by the counter pipeline, which has the
+counter memory to itself. Counted frame ends and the counter part of every
+command enter one request queue of 32 entries, in the order given in 20.4.3.
+A request carries the stream, the frame's time and WIRELEN, its outcome
+(20.3.3) and its lost count. One request is issued per cycle and passes the
 following stages, one per cycle.
 
 =====  =====  =====================================================================
 Cycle  Stage  Work
 =====  =====  =====================================================================
-0      I      issue, read of both memories at the stream handle
+0      I      issue, read of the counter row at the stream handle
 1      R      read data, forwarded from the youngest earlier update (20.4.2)
-2      S      reset timeout, position against the window, new state
-3      P      lost count, verdict written to the event queue
-4      C      counters, snapshot copy, command results
-5      W      finished row held in the stage register, written into the
+2      C      counters, snapshot copy, READ result
+3      W      finished row held in the stage register, written into the
               write-back buffer at the end of the cycle
 =====  =====  =====================================================================
 
-The state part of a row is final at the end of stage S, and the counter part
-at the end of stage C. A frame end that is only counted passes stages S and P
-without a change of state and gives no verdict.
+The counter part of a row is final at the end of stage C. A counted frame end
+that is not analyzed adds only to FRAMES and OCTETS and sets UPDATED. CLEAR
+reads nothing and writes a cleared row. READ and SET_TIMEOUT write nothing
+back.
 
-The write-back buffer holds eight rows. A row for a stream that already waits
-in the buffer replaces it in place, so the buffer holds at most one row per
-stream. In a cycle with no issue the oldest row is written to both memories,
-and it stays in the buffer until the end of that cycle. A request is issued
-only while the rows in the buffer and the requests in stages R to W that will
-write back number fewer than eight, so the buffer never overflows. READ writes
-nothing back.
+The write-back buffer holds eight counter rows. A row for a stream that already
+waits in the buffer replaces it in place, so the buffer holds at most one row
+per stream. In a cycle with no issue the oldest row is written to the counter
+memory, and it stays in the buffer until the end of that cycle. A request is
+issued only while the rows in the buffer and the writing requests in stages R
+to W number fewer than eight, so the buffer never overflows.
 
 20.4.2 Forwarding
 ~~~~~~~~~~~~~~~~~
 
-The row that a request uses is the result of the youngest earlier request to
-the same stream that writes back, or the memory row when there is none. While
-a request B is in stage R, the requests issued one to four cycles before it are
-in stages S, P, C and W, and every older one has entered the buffer or, through
-it, the memory. A row leaves the buffer only in a cycle with no issue, so B's
-read and the buffer together always hold the rows of those older requests.
+The counter row that a request uses is the result of the youngest earlier
+request to the same stream that writes back, or the memory row when there is
+none. While a request B is in stage R, the request issued one cycle before it
+is in stage C and the one issued two cycles before it in stage W, and every
+older one has entered the buffer or, through it, the memory. A row leaves the
+buffer only in a cycle with no issue, so B's read and the buffer together
+always hold the rows of those older requests.
 
-B takes the state in stage R from the youngest request of its stream in stages
-P, C or W, or else from the buffer, or else from the memory. In stage S it
-takes the state of the request issued one cycle before it, then in stage P,
-when that request is of the same stream.
-
-B takes the counters in stage R from the request in stage W, or else from the
-buffer, or else from the memory. In each of its stages S, P and C it takes them
-again from the request in stage W when that request is of the same stream, so
-the updates of the three requests issued just before it are taken as each
-finishes stage C.
+B takes the row in stage R from the request in stage W when it is of the same
+stream, or else from the buffer, or else from the memory. In stage C it takes
+the row again from the request in stage W when that request is of the same
+stream, which is then the request issued one cycle before it.
 
 The following table gives, for an earlier request A of the same stream that
 writes back, where B takes A's update, by the number of cycles between their
 issues.
 
-=======  ===========================  ===========================
-Spacing  State                        Counters
-=======  ===========================  ===========================
-1        in B's stage S, A in P       in B's stage C, A in W
-2        in B's stage R, A in P       in B's stage P, A in W
-3        in B's stage R, A in C       in B's stage S, A in W
-4        in B's stage R, A in W       in B's stage R, A in W
-5+       in B's stage R, buffer       in B's stage R, buffer
-         or memory                    or memory
-=======  ===========================  ===========================
+=======  =================================
+Spacing  Counters
+=======  =================================
+1        in B's stage C, A in W
+2        in B's stage R, A in W
+3+       in B's stage R, buffer or memory
+=======  =================================
 
 Back-to-back updates to one stream need no stall.
 
@@ -4564,8 +4559,8 @@ Counted frame ends are queued in the order in which they enter, slot by slot.
 A command written to CMD is executed in the cycle before its ``rb_ack`` and
 queued after the frame ends that enter in that cycle. It is therefore applied
 after every frame end that entered up to and including that cycle, and before
-every later one. Its result is final, and STATUS.DONE set, five cycles after
-it is issued.
+every later one. Its counter part is final when its request leaves stage C,
+and STATUS.DONE is set from the next cycle.
 
 20.4.4 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4589,11 +4584,12 @@ cycle, every frame end carrying a handle, and a READ command every 37 cycles.
 The request queue then holds at most five entries and the write-back buffer
 two rows, so no issue waits for the buffer.
 
-Each request reads its rows and writes them back later through single-port
-memories. A run of requests to different streams therefore sustains one
-request every two cycles once the buffer is full, and one per cycle while rows
-merge in the buffer. Four ports of 64-octet frames bring 0.38 counted frame
-ends per cycle. The event queue holds 32 events.
+Each request reads its counter row and writes it back later through the
+single-port counter memory. A run of requests to different streams therefore
+sustains one request every two cycles once the buffer is full, and one per
+cycle while rows merge in the buffer. Four ports of 64-octet frames bring 0.38
+counted frame ends per cycle. A request waiting in the queue holds back no
+event. The event queue holds 32 events.
 
 20.5 Registers
 --------------
@@ -4637,9 +4633,10 @@ Offset  Name            Type  Reset         Description
 0x114   OVERFLOW        RO    0x00000000    events dropped, and frame ends with a
                                             handle passed without a read, for lack
                                             of queue room
-0x118   PEAK            see   0x00000000    [7:0] event queue, [15:8] request queue,
-                                            [23:16] write-back buffer, peak occupancy;
-                                            a write clears all three
+0x118   PEAK            see   0x00000000    peak occupancy of [7:0] row table,
+                                            [15:8] request queue, [23:16] state
+                                            write-back buffer, [31:24] counter
+                                            write-back buffer; a write clears all four
 ======  ==============  ====  ============  ==========================================
 
 The counter index ``k`` is given in 20.3.4. The RES registers hold the values
@@ -4683,10 +4680,13 @@ stream as every request queued before it left it.
 
 The event lane can deliver five events in a cycle, and the unit issues at most
 one request per cycle (20.4.4). When the events of a cycle do not fit the
-32-entry event queue, all of them are dropped and counted in OVERFLOW. When
-the counted frame ends of a cycle do not fit the request queue, they pass with
-the FRER field zero, update no stream, are counted in OVERFLOW, and the cycle's
-CMD write is refused. Neither happens at the rates of four 25 Gb/s ports.
+32-entry event queue, all of them are dropped and counted in OVERFLOW. A
+batch is admitted to the request queue when its counted frame ends and its
+command fit the room, which is 32 less the queued requests and the requests
+of batches admitted earlier that have not yet reached the queue. When they do
+not fit, the frame ends pass with the FRER field zero, update no stream and
+are counted in OVERFLOW, and the command waits for a later batch. Neither
+happens at the rates of four 25 Gb/s ports.
 
 20.6.3 Reset
 ~~~~~~~~~~~~

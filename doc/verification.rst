@@ -460,6 +460,12 @@ frer_verdict          verdict stages alone: every verdict, outcome, lost count a
 frer_verdict_global   the same testbench with GLOBAL_TMO written between batches,
                       the model taking each batch with the value in force when it
                       was presented
+frer_counts           counter pipeline alone against a serial model: claimed batches
+                      with commands, back-to-back updates of one stream at every
+                      spacing, a write-back buffer that holds issues back, a nearly
+                      full queue, batches beyond the room, snapshot keys in traffic
+                      and at quiet points, every stream read at the end, reset in
+                      mid-traffic
 stats                 snapshot at a PTP time with five events a cycle, steps,
                       consistent 64-bit reads
 lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot
@@ -994,6 +1000,6 @@ Octets of dropped builder markers      ``test-top-dropmix`` checks the counts an
                                        octets, but its builder markers count line events,
                                        whose WIRELEN is 0
 The changed FRER plan beyond its       not built. The verdict stages are tested alone by
-verdict stages (row table, stage G,    ``test-unit-frer_verdict`` and are not part of the design
-lane hold, verdict join, counters)
+verdict stages (row table, stage G,    ``test-unit-frer_verdict`` and the counter pipeline by
+lane hold, verdict join)               ``test-unit-frer_counts``, and neither is part of the design
 =====================================  ==========================================================

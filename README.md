@@ -229,9 +229,10 @@ which gives each side of its ports half of the period.
   with the 100 ns default delay fires late and is counted late
   (`test-anl-frer-trig`). Every other event class is decided within 88.5 ns.
   The microarchitecture gives a FRER analyzer beside the event lane that
-  removes this wait. Only its verdict stages are built, and they are tested
-  alone (`test-unit-frer_verdict`, `test-unit-frer_verdict_global`) but are
-  not yet part of the block. Synthesized alone, outside the make targets,
+  removes this wait. Only its verdict stages and its counter pipeline are
+  built, and they are tested alone (`test-unit-frer_verdict`,
+  `test-unit-frer_verdict_global`, `test-unit-frer_counts`) but are not yet
+  part of the block. Synthesized alone, outside the make targets,
   they meet 2,560 ps by 6 ps in the estimate, with the latest path in V2, to
   which stage G's forward mux is still to be added.
 - Two of the four mutant rows drawn in the FRER verdict stages (68 and 69)
