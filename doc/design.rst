@@ -1310,6 +1310,15 @@ Port                 Width  Description
 ``m_wb_used``        4      rows in the write-back buffer
 ===================  =====  ===================================================
 
+Synthesized alone at 2,560 ps (``make synth-unit UNIT=isl_frer_counts``), the
+unit has 93,115 cells, 15,932 of them flops, and the 80 macros of the counter
+memory. It meets the clock by 13 ps in the estimate of the layout, with the
+latest path from the forward select of stage C through the counter adds into
+the row register of stage W. Synthesis trades spare time for area on this
+path and estimates that a build for speed would have about 820 ps to spare.
+The static timing report of the same netlist without the layout estimate
+puts the path 108 ps short. The unit is not yet laid out.
+
 8.7 Commands
 ------------
 
