@@ -1310,6 +1310,11 @@ Port                 Width  Description
 ``m_wb_used``        4      rows in the write-back buffer
 ===================  =====  ===================================================
 
+With four ports of 64-octet frames (four counted frame ends of different
+streams every 10.5 cycles and a READ every 37 cycles), the queue held at most
+5 requests and the buffer at most 5 rows, and no batch was refused
+(``make test-unit-frer_counts``, seeds 1 to 3).
+
 Synthesized alone at 2,560 ps (``make synth-unit UNIT=isl_frer_counts``), the
 unit has 93,115 cells, 15,932 of them flops, and the 80 macros of the counter
 memory. It meets the clock by 13 ps in the estimate of the layout, with the

@@ -414,6 +414,44 @@ module tb;
     end
   endtask
 
+  // Four ports of 64-octet frames: four frame ends of different streams in
+  // one cycle every 10.5 cycles, and a READ every 37 cycles. No batch may be
+  // refused for lack of room.
+  task automatic line_rate(int cycles);
+    request_t frames[$];
+    int       dropped = stat_dropped;
+    int       queue_peak = 0;
+    int       wb_peak = 0;
+    longint unsigned next_batch = cycle + 1;
+    longint unsigned next_read = cycle + 1;
+
+    settle();
+    for (int c = 0; c < cycles; c++) begin
+      step();
+      if (int'(m_queue_used) > queue_peak) queue_peak = m_queue_used;
+      if (int'(m_wb_used) > wb_peak) wb_peak = m_wb_used;
+      frames.delete();
+      if (cycle >= next_batch) begin
+        now_ns += 27;
+        for (int i = 0; i < 4; i++) begin
+          frames.push_back(make_frame($urandom_range(0, STREAMS - 1)));
+          frames[i].length = 64;
+        end
+        next_batch += (c % 2 == 0) ? 10 : 11;
+      end
+      if (cycle >= next_read && !cmd_pending) begin
+        cmd_next = '{op: OP_READ, handle: $urandom_range(0, STREAMS - 1), default: 0};
+        cmd_pending = 1'b1;
+        next_read += 37;
+      end
+      offer(frames, cmd_pending && !busy, cmd_next);
+    end
+    settle();
+    expect_eq(stat_dropped - dropped, 0, "frame ends refused at line rate");
+    $display("MEASURE: line rate, peak request queue %0d, peak write-back buffer %0d", queue_peak,
+             wb_peak);
+  endtask
+
   // ===========================================================================
   // Directed cases
   // ===========================================================================
@@ -550,6 +588,7 @@ module tb;
     reset_and_walk();
 
     directed();
+    line_rate(20000);
 
     // Hot streams, several streams, every stream, then a mix, each light and
     // then past the rate the pipeline sustains
