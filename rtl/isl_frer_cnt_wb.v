@@ -6,25 +6,27 @@
 `include "isl_frer.vh"
 `include "isl_frer_cnt.vh"
 
-module isl_frer_cnt_wb (
+module isl_frer_cnt_wb #(
+    parameter ROW_W = `ISL_FRER_CT_W
+) (
     input wire clk,
     input wire rst_n,
 
     // Insert
-    input wire                      ins_valid,
-    input wire [  `ISL_FRER_AW-1:0] ins_handle,
-    input wire [`ISL_FRER_CT_W-1:0] ins_row,
+    input wire                    ins_valid,
+    input wire [`ISL_FRER_AW-1:0] ins_handle,
+    input wire [       ROW_W-1:0] ins_row,
 
     // Drain of the oldest row
-    input  wire                      drain,
-    output wire                      head_valid,
-    output wire [  `ISL_FRER_AW-1:0] head_handle,
-    output wire [`ISL_FRER_CT_W-1:0] head_row,
+    input  wire                    drain,
+    output wire                    head_valid,
+    output wire [`ISL_FRER_AW-1:0] head_handle,
+    output wire [       ROW_W-1:0] head_row,
 
     // Lookup
-    input  wire [  `ISL_FRER_AW-1:0] look_handle,
-    output reg                       look_hit,
-    output reg  [`ISL_FRER_CT_W-1:0] look_row,
+    input  wire [`ISL_FRER_AW-1:0] look_handle,
+    output reg                     look_hit,
+    output reg  [       ROW_W-1:0] look_row,
 
     // Status
     output wire [`ISL_FRER_CWB_CNT_W-1:0] used,
@@ -35,7 +37,7 @@ module isl_frer_cnt_wb (
   localparam AW = `ISL_FRER_CWB_AW;
   localparam CNW = `ISL_FRER_CWB_CNT_W;
   localparam HW = `ISL_FRER_AW;
-  localparam RW = `ISL_FRER_CT_W;
+  localparam RW = ROW_W;
 
   reg [HW-1:0] handle_reg[0:D-1];
   // Every row is compared and read in one cycle, so the rows are one vector

@@ -155,4 +155,65 @@ module isl_frer_counts_checker (
 
 endmodule
 
+// -----------------------------------------------------------------------------
+// Write-back buffer
+// -----------------------------------------------------------------------------
+// The lookup gives the last row inserted for a stream while that row waits,
+// a drain writes that row, and the buffer never holds more than eight rows.
+module isl_frer_cnt_wb_checker #(
+    parameter ROW_W = `ISL_FRER_CT_W
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           ins_valid,
+    input logic [       `ISL_FRER_AW-1:0] ins_handle,
+    input logic [              ROW_W-1:0] ins_row,
+    input logic                           drain,
+    input logic                           head_valid,
+    input logic [       `ISL_FRER_AW-1:0] head_handle,
+    input logic [              ROW_W-1:0] head_row,
+    input logic [       `ISL_FRER_AW-1:0] look_handle,
+    input logic                           look_hit,
+    input logic [              ROW_W-1:0] look_row,
+    input logic [`ISL_FRER_CWB_CNT_W-1:0] used,
+    input logic                           overflow
+);
+
+  logic [ROW_W-1:0] waiting[int];
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !overflow);
+
+  a_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) used <= `ISL_FRER_CWB_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting.delete();
+    end else begin
+      automatic int look = int'(look_handle);
+      automatic int head = int'(head_handle);
+
+      a_hit :
+      assert (look_hit == waiting.exists(look))
+      else $error("stream %0d: lookup hit %0d with a row waiting %0d", look, look_hit,
+                  waiting.exists(look));
+      if (waiting.exists(look)) begin
+        a_youngest :
+        assert (look_row == waiting[look])
+        else $error("stream %0d: lookup gave a row other than the last inserted", look);
+      end
+      if (drain && head_valid) begin
+        a_drain_latest :
+        assert (waiting.exists(head) && head_row == waiting[head])
+        else $error("stream %0d: drained a row other than the last inserted", head);
+        waiting.delete(head);
+      end
+      if (ins_valid) waiting[int'(ins_handle)] = ins_row;
+    end
+  end
+
+endmodule
+
 bind isl_frer_counts isl_frer_counts_checker u_checker (.*);
+bind isl_frer_cnt_wb isl_frer_cnt_wb_checker #(.ROW_W(ROW_W)) u_checker (.*);
