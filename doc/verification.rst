@@ -511,7 +511,23 @@ Proof                      Property                                         Size
                            after the fire time, and in no other cycle
 ``trigger_seq-``           the depth of ``chain_fire`` reaches an edge, a   cover, 10 cycles
 ``chain_reach``            late edge and a second firing after a new arm
+``frer_counts-``           under the counter pipeline's issue rule the      8 streams, rows of 4 bits,
+``cwb_youngest``           counter write-back buffer never overflows; the   bounded to 14 cycles
+                           lookup of a stream hits exactly while a row of
+                           it waits and gives the last row inserted for
+                           it; a drain of a stream writes that row
+``frer_counts-``           the depth of ``cwb_youngest`` reaches seven      cover, 14 cycles
+``cwb_reach``              rows, an insert of the stream whose row drains
+                           in that cycle, and a merge
 =========================  ===============================================  ==========================
+
+The counter write-back buffer harness issues a writing request when a free
+input asks for one and the rule of the counter pipeline allows it, inserts it
+three cycles later with a free stream and row, and drains in every cycle with
+no issue, as the unit does. Under that rule the buffer holds at most seven
+rows, because the request inserted in a cycle counts against the limit in
+that cycle. With the merge exclusion of the draining head removed, the proof
+fails at step 6.
 
 The FIFO harness runs the write clock at one toggle per step and the read
 clock free, with one limit that the block's clocks meet: the numbers of rising
