@@ -512,10 +512,11 @@ Proof                      Property                                         Size
 ``trigger_seq-``           the depth of ``chain_fire`` reaches an edge, a   cover, 10 cycles
 ``chain_reach``            late edge and a second firing after a new arm
 ``frer_counts-``           under the counter pipeline's issue rule the      8 streams, rows of 4 bits,
-``cwb_youngest``           counter write-back buffer never overflows; the   bounded to 14 cycles
-                           lookup of a stream hits exactly while a row of
-                           it waits and gives the last row inserted for
-                           it; a drain of a stream writes that row
+``cwb_youngest``           counter write-back buffer never holds more than  bounded to 14 cycles
+                           seven rows; the lookup of a stream hits exactly
+                           while a row of it waits and gives the last row
+                           inserted for it; a drain of a stream writes that
+                           row
 ``frer_counts-``           the depth of ``cwb_youngest`` reaches seven      cover, 14 cycles
 ``cwb_reach``              rows, an insert of the stream whose row drains
                            in that cycle, and a merge

@@ -21,6 +21,7 @@ module isl_frer_counts_checker (
     input logic [                      `ISL_FRER_CQ_W-1:0] queue_head,
     input logic                                          queue_overflow,
     input logic                                          wb_overflow,
+    input logic [                 `ISL_FRER_CWB_CNT_W-1:0] wb_used,
     input logic                                          c_valid_reg,
     input logic [                      `ISL_FRER_CQ_W-1:0] c_request_reg,
     input logic [                      `ISL_FRER_CT_W-1:0] c_row_in,
@@ -53,6 +54,10 @@ module isl_frer_counts_checker (
   a_wb_fits :
   assert property (@(posedge clk) disable iff (!rst_n) !wb_overflow)
   else $error("counter row dropped at the write-back buffer");
+
+  // The row inserted in a cycle counts against the issue limit in that cycle
+  a_wb_seven :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_used <= `ISL_FRER_CWB_DEPTH - 1);
 
   // ---------------------------------------------------------------------------
   // Memory port and walk

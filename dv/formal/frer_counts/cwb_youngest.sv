@@ -119,7 +119,7 @@ module cwb_youngest #(
   always @* begin
     if (started_reg && rst_n) begin
       a_no_overflow : assert (!overflow);
-      a_bound : assert (used <= DEPTH[CNW-1:0]);
+      a_bound : assert (used <= DEPTH[CNW-1:0] - 1'b1);
       if (look_handle == watch) begin
         a_hit : assert (look_hit == held_reg);
         if (held_reg) begin
