@@ -5,29 +5,32 @@
 `include "isl_defs.vh"
 `include "isl_frer_cnt.vh"
 
-module isl_frer_cnt_queue (
+module isl_frer_cnt_queue #(
+    parameter ENTRY_W = `ISL_FRER_CQ_W,
+    parameter ADDR_W  = `ISL_FRER_CQ_AW
+) (
     input wire clk,
     input wire rst_n,
 
     // Intake, in order of slot
-    input wire [               `ISL_FRER_CQ_SLOTS-1:0] s_valid,
-    input wire [`ISL_FRER_CQ_SLOTS*`ISL_FRER_CQ_W-1:0] s_data,
+    input wire [        `ISL_FRER_CQ_SLOTS-1:0] s_valid,
+    input wire [`ISL_FRER_CQ_SLOTS*ENTRY_W-1:0] s_data,
 
     // Head
-    output wire                      m_valid,
-    output wire [`ISL_FRER_CQ_W-1:0] m_data,
-    input  wire                      m_pop,
+    output wire               m_valid,
+    output wire [ENTRY_W-1:0] m_data,
+    input  wire               m_pop,
 
     // Status
-    output reg                          overflow,
-    output reg [`ISL_FRER_CQ_CNT_W-1:0] used
+    output reg            overflow,
+    output reg [ADDR_W:0] used
 );
 
   localparam N = `ISL_FRER_CQ_SLOTS;
-  localparam RW = `ISL_FRER_CQ_W;
-  localparam D = `ISL_FRER_CQ_DEPTH;
-  localparam AW = `ISL_FRER_CQ_AW;
-  localparam CNW = `ISL_FRER_CQ_CNT_W;
+  localparam RW = ENTRY_W;
+  localparam D = 1 << ADDR_W;
+  localparam AW = ADDR_W;
+  localparam CNW = ADDR_W + 1;
   localparam [CNW-1:0] DEPTH = D;
 
   // -------------------------------------------------------------------------
