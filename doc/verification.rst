@@ -520,6 +520,15 @@ Proof                      Property                                         Size
 ``frer_counts-``           the depth of ``cwb_youngest`` reaches seven      cover, 14 cycles
 ``cwb_reach``              rows, an insert of the stream whose row drains
                            in that cycle, and a merge
+``frer_counts-``           with six writes a cycle in any pattern of        4 entries, requests of 2
+``cq_order``               slots, and never more than the room that the     bits, bounded to 13
+                           claims leave, the count request queue drops      cycles
+                           nothing, and the n-th request written in slot
+                           and cycle order leaves as the n-th with its
+                           data; none leaves that was not written
+``frer_counts-``           the depth of ``cq_order`` reaches a full queue   cover, 13 cycles
+``cq_reach``               and the sixth request leaving after the
+                           pointers wrap
 =========================  ===============================================  ==========================
 
 The counter write-back buffer harness issues a writing request when a free
@@ -528,7 +537,9 @@ three cycles later with a free stream and row, and drains in every cycle with
 no issue, as the unit does. Under that rule the buffer holds at most seven
 rows, because the request inserted in a cycle counts against the limit in
 that cycle. With the merge exclusion of the draining head removed, the proof
-fails at step 6.
+fails at step 6. The queue proof fails with the write offsets of the slots
+replaced by the slot numbers, and with a queue that refuses requests that
+would fill it exactly.
 
 The FIFO harness runs the write clock at one toggle per step and the read
 clock free, with one limit that the block's clocks meet: the numbers of rising
