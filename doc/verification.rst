@@ -626,6 +626,13 @@ proved equivalent               4      34, 35, 47, 55
 waived                          4      16, 18, 61, 64
 ==============================  =====  ==========================================
 
+Rows 70 to 73 are drawn in the FRER counter pipeline, which is not yet part of
+the block, so ``make mutants`` does not run them. Each was applied to a copy
+and run against ``test-unit-frer_counts`` (``mutants.py run --ids``), and all
+four are killed. Row 72, a wrong reset value of the write-back buffer
+occupancy, survived the first run, and the testbench now checks both
+occupancies in reset.
+
 2.6 Coverage
 ------------
 

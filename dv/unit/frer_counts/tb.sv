@@ -547,6 +547,9 @@ module tb;
     expect_eq(m_init, 1, "walk flag in reset");
     expect_eq(m_key_valid, 0, "key in reset");
     expect_eq(m_done, 0, "DONE in reset");
+    expect_eq(m_read_valid, 0, "READ result in reset");
+    expect_eq(m_queue_used, 0, "queue occupancy in reset");
+    expect_eq(m_wb_used, 0, "write-back buffer occupancy in reset");
     while (1) begin
       @(negedge clk);
       if (!m_init) break;
