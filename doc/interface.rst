@@ -4463,9 +4463,8 @@ copied to the snapshot copies before the frame end is applied. A snapshot read
 otherwise, so a stream not updated since the key reads its live values. Before
 the first key, snapshot reads return the live values. The key takes effect for
 the requests that reach stage C of the counter pipeline (20.4.1) from the
-cycle after the pulse. The statistics
-unit arms a key before any event at or after it can reach the unit, which the
-lane's lag provides.
+cycle after the pulse. The statistics unit arms a key before any event at or
+after it can reach the unit, which the lane's lag provides.
 
 20.3.5 Software commands on a stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
