@@ -1282,7 +1282,7 @@ Spacing  Where B takes A's update
 3+       B's stage R, buffer or memory
 =======  ===================================
 
-Both forward selects are formed a cycle ahead and registered, so stage C
+The forward select of stage C is formed in stage R and registered, so stage C
 starts from flops with a 2:1 select in front of the eight 64-bit adds. The
 snapshot copy compares UPDATED and the frame time with the key held in the
 unit (``m_key``), which a ``snap_valid`` pulse sets for the requests that
