@@ -14,7 +14,7 @@ module isl_frer_counts (
     input wire [               `ISL_FRER_CQ_SLOTS-1:0] s_rq_valid,
     input wire [`ISL_FRER_CQ_SLOTS*`ISL_FRER_CQ_W-1:0] s_rq_data,
 
-    // Room for the requests that stage V2 admits
+    // Room for the requests of admitted batches
     input  wire [`ISL_FRER_CQ_CLAIM_W-1:0] s_claim,
     output reg  [ `ISL_FRER_CQ_ROOM_W-1:0] m_room,
 
@@ -86,8 +86,8 @@ module isl_frer_counts (
   );
 
   // Places not yet promised to a batch. A claim holds its places from the
-  // cycle V2 admits the batch until the request is issued, so requests still
-  // in stages C1 and C2 and in the intake register are all counted.
+  // cycle its batch is admitted until the request is issued, so requests
+  // still in the verdict stages and in the intake register are all counted.
   always @(posedge clk) begin
     if (!rst_n) begin
       m_room <= QUEUE_DEPTH;
