@@ -1213,7 +1213,7 @@ The counter side is built as ``isl_frer_counts`` with ``isl_frer_cnt_queue``,
 of 32 entries, a counter pipeline on the counter memory, an eight-row
 write-back buffer and the clearing walk of that memory.
 
-The stage that admits a batch (G) claims one place for every counted frame
+The stage that admits a batch claims one place for every counted frame
 end of the batch and one for its command, and admits the batch only when the
 claim is no more than the room ``m_room``. The room is a counter of the
 places not yet promised. It starts at 32, loses every claim in the cycle of
