@@ -615,6 +615,8 @@ module tb;
     read_all();
     settle();
     expect_eq(m_queue_used, 0, "queue empty at the end");
+    repeat (`ISL_FRER_CWB_DEPTH) step();
+    expect_eq(m_wb_used, 0, "write-back buffer drained at the end");
 
     $display("INFO: frame ends %0d, dropped for lack of room %0d, back to back %0d, same batch %0d",
              stat_frames, stat_dropped, stat_back_to_back, stat_same_batch);
