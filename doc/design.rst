@@ -1313,7 +1313,10 @@ Port                 Width  Description
 With four ports of 64-octet frames (four counted frame ends of different
 streams every 10.5 cycles and a READ every 37 cycles), the queue held at most
 5 requests and the buffer at most 5 rows, and no batch was refused
-(``make test-unit-frer_counts``, seeds 1 to 3).
+(``make test-unit-frer_counts``, seeds 1 to 3). With batches of five
+beyond what the pipeline sustains, the same test measures 0.500 requests
+issued a cycle for spread streams, whose rows alternate issue and drain, and
+1.000 for one stream, whose rows merge in the buffer.
 
 Synthesized alone at 2,560 ps (``make synth-unit UNIT=isl_frer_counts``), the
 unit has 93,115 cells, 15,932 of them flops, and the 80 macros of the counter

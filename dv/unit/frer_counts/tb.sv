@@ -414,6 +414,42 @@ module tb;
     end
   endtask
 
+  // Batches of five beyond the rate the pipeline sustains, of one stream or of
+  // spread streams. Issues are counted from the room, which each issue
+  // raises by one.
+  task automatic saturate(int cycles, bit one_stream, real expected);
+    request_t        frames[$];
+    int              claims = 0;
+    int              room_start;
+    real             rate_seen;
+
+    settle();
+    for (int c = 0; c < cycles + 100; c++) begin
+      if (c == 100) begin
+        room_start = m_room;
+        claims = 0;
+      end
+      step();
+      frames.delete();
+      now_ns += 3;
+      for (int i = 0; i < 5; i++) begin
+        frames.push_back(make_frame(one_stream ? hot[2] : $urandom_range(0, STREAMS - 1)));
+      end
+      if (5 <= int'(m_room)) claims += 5;
+      offer(frames, 1'b0, cmd_next);
+    end
+    step();
+    rate_seen = real'(int'(m_room) - room_start + claims) / real'(cycles);
+    $display("MEASURE: %s, %0.3f requests issued a cycle", one_stream ? "one stream" :
+             "spread streams", rate_seen);
+    checks++;
+    if (rate_seen < expected) begin
+      errors++;
+      $error("%0.3f requests a cycle, below %0.3f", rate_seen, expected);
+    end
+    settle();
+  endtask
+
   // Four ports of 64-octet frames: four frame ends of different streams in
   // one cycle every 10.5 cycles, and a READ every 37 cycles. No batch may be
   // refused for lack of room.
@@ -592,6 +628,8 @@ module tb;
 
     directed();
     line_rate(20000);
+    saturate(2000, 1'b0, 0.49);
+    saturate(2000, 1'b1, 0.99);
 
     // Hot streams, several streams, every stream, then a mix, each light and
     // then past the rate the pipeline sustains
