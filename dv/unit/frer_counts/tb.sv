@@ -190,7 +190,7 @@ module tb;
   int              stat_clears;
   int              stat_frames;
   int              stat_keys;
-  int              stat_wb_full;
+  int              stat_wb_high;
   int              stat_queue_high;
   int              stat_same_batch;
 
@@ -336,7 +336,7 @@ module tb;
       end
       busy = 1'b0;
     end
-    if (m_wb_used >= `ISL_FRER_CWB_DEPTH - 3) stat_wb_full++;
+    if (m_wb_used >= `ISL_FRER_CWB_DEPTH - 3) stat_wb_high++;
     if (m_queue_used >= DEPTH - 6) stat_queue_high++;
 
     // Requests that leave C2 in this cycle
@@ -661,10 +661,10 @@ module tb;
     $display("INFO: READ results %0d, CLEARs %0d, keys %0d, snapshot copies %0d", stat_reads,
              stat_clears, stat_keys, stat_copies);
     $display("INFO: cycles with the write-back buffer holding issues back %0d, queue nearly full %0d",
-             stat_wb_full, stat_queue_high);
+             stat_wb_high, stat_queue_high);
     $display("RESULT: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 50000 && stat_dropped > 0 && stat_back_to_back > 1000 &&
-        stat_copies > 50 && stat_clears > 10 && stat_wb_full > 0 && stat_queue_high > 0 &&
+        stat_copies > 50 && stat_clears > 10 && stat_wb_high > 0 && stat_queue_high > 0 &&
         stat_same_batch > 100)
       $display("TEST PASSED");
     $finish;
