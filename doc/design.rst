@@ -1325,7 +1325,10 @@ latest path from the forward select of stage C through the counter adds into
 the row register of stage W. Synthesis trades spare time for area on this
 path and estimates that a build for speed would have about 820 ps to spare.
 The static timing report of the same netlist without the layout estimate
-puts the path 108 ps short. The unit is not yet laid out.
+puts the path 108 ps short. Laid out alone under the block's constraints
+(``make pnr-unit UNIT=isl_frer_counts``), the unit has every net routed, no
+routing violation, a worst setup slack of 304.9 ps (WC) and a worst hold
+slack of 4.0 ps (BC), and the routed netlist is proved equal to the RTL.
 
 8.7 Commands
 ------------

@@ -959,7 +959,12 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_dma``             91,346    0           133.8 (WC)   8.5 (BC)     proved        closed
 ``isl_regs``            21,044    0           340.6 (WC)   10.5 (BC)    proved        closed
 ``isl_event_merger``    60,266    7,871       414.6 (WC)   16.6 (BC)    not run       open
+``isl_frer_counts``     203,735   0           304.9 (WC)   4.0 (BC)     proved        closed
 ======================  ========  ==========  ===========  ===========  ============  ======
+
+``isl_frer_counts`` is not yet part of the block and is not in the make
+variable ``PNR_UNITS``, so ``make pnr`` does not lay it out. Its row comes
+from ``make pnr-unit UNIT=isl_frer_counts`` on the current RTL.
 
 ``isl_rx_port`` and ``isl_time_base`` were laid out before the receiver's
 split CRC step and the servo's split pair sum were merged, so their rows are

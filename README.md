@@ -180,6 +180,7 @@ measured each.
 | Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 91,346 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 133.8 ps (WC), worst hold slack 8.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
 | Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 55,988 cells placed, every net routed, no routing violation, worst setup slack 122.5 ps (WC), worst hold slack 10.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
 | Layout of `isl_stream_id` alone, ASAP7, 2,560 ps, WC and BC | 80,825 cells placed with 40 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 69.0 ps (WC), worst hold slack 12.6 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stream_id` |
+| Layout of `isl_frer_counts` alone, ASAP7, 2,560 ps, WC and BC | 203,735 cells placed with 80 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 304.9 ps (WC), worst hold slack 4.0 ps (BC), routed netlist proved equal to the RTL; the unit is not yet part of the block | `make pnr-unit UNIT=isl_frer_counts` |
 | Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,851 cells, every net routed, no routing violation, worst setup slack 361.6 ps (WC), worst hold slack 16.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
 | Top-level smoke test on the whole-design netlist | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
 | Whole-design netlist from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
