@@ -464,8 +464,9 @@ frer_counts           counter pipeline alone against a serial model: claimed bat
                       with commands, back-to-back updates of one stream at every
                       spacing, a write-back buffer that holds issues back, a nearly
                       full queue, batches beyond the room, snapshot keys in traffic
-                      and at quiet points, every stream read at the end, reset in
-                      mid-traffic
+                      and at quiet points, a key pulse one cycle before and in the
+                      cycle of a frame end's stage C, issue rates at saturation,
+                      every stream read at the end, reset in mid-traffic
 stats                 snapshot at a PTP time with five events a cycle, steps,
                       consistent 64-bit reads
 lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot

@@ -554,6 +554,82 @@ module tb;
     settle();
   endtask
 
+  // A key pulse one cycle before a frame end's stage C applies to it, and a
+  // pulse in the cycle of its stage C does not. The cycles from a claim to
+  // DONE of a lone command give the stage C cycle of a lone request.
+  task automatic key_boundary();
+    request_t        none[$];
+    request_t        frames[$];
+    request_t        cmd;
+    read_t           exp;
+    int              handle = hot[3];
+    int              latency;
+    longint unsigned start;
+    longint unsigned frame_ns;
+
+    for (int late = 0; late < 2; late++) begin
+      settle();
+      command('{op: OP_CLEAR, handle: handle, default: 0});
+      settle();
+
+      // One passed frame, then a key far ahead
+      step();
+      now_ns += 100;
+      frames = '{make_frame(handle)};
+      frames[0] = '{op: OP_COUNT, handle: handle, time_ns: now_ns, length: 64, passed: 1'b1,
+                    default: 0};
+      offer(frames, 1'b0, cmd);
+      settle();
+      step();
+      key        = now_ns + 1_000_000;
+      key_valid  = 1'b1;
+      snap_valid = 1'b1;
+      snap_key   = key;
+      settle();
+
+      // Stage C of a lone request
+      step();
+      start = cycle;
+      offer(none, 1'b1, '{op: OP_KEEP, handle: handle, default: 0});
+      do step(); while (busy);
+      latency = int'(cycle - start);
+      settle();
+
+      // A frame end whose time reaches the new key
+      step();
+      start = cycle;
+      now_ns += 10;
+      frame_ns = now_ns;
+      frames[0] = '{op: OP_COUNT, handle: handle, time_ns: frame_ns, length: 64, passed: 1'b1,
+                    default: 0};
+      offer(frames, 1'b0, cmd);
+      while (cycle < start + latency - 2 + late) step();
+      key        = frame_ns;
+      snap_valid = 1'b1;
+      snap_key   = key;
+      settle();
+
+      // The snapshot view holds the first frame's counts only when copied
+      exp.handle  = handle;
+      exp.updated = frame_ns;
+      for (int k = 0; k < K; k++) exp.view[k] = 0;
+      if (late == 0) begin
+        exp.view[0] = 1;
+        exp.view[6] = 1;
+        exp.view[7] = 64;
+      end
+      do step(); while (busy || m_room == 0);
+      offer(none, 1'b1, '{op: OP_READ, handle: handle, snap: 1'b1, default: 0});
+      reads_due[reads_due.size()-1] = exp;
+      settle();
+
+      // The model took the frame end with the old key, so the stream starts
+      // again from a CLEAR.
+      command('{op: OP_CLEAR, handle: handle, default: 0});
+      settle();
+    end
+  endtask
+
   // Reads every stream, live and through the snapshot
   task automatic read_all();
     for (int h = 0; h < STREAMS; h++) begin
@@ -650,6 +726,7 @@ module tb;
     run(2000);
 
     settle();
+    key_boundary();
     read_all();
     settle();
     expect_eq(m_queue_used, 0, "queue empty at the end");
