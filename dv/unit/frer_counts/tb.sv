@@ -422,6 +422,7 @@ module tb;
     int              claims = 0;
     int              room_start;
     real             rate_seen;
+    string           what;
 
     settle();
     for (int c = 0; c < cycles + 100; c++) begin
@@ -440,8 +441,8 @@ module tb;
     end
     step();
     rate_seen = real'(int'(m_room) - room_start + claims) / real'(cycles);
-    $display("MEASURE: %s, %0.3f requests issued a cycle", one_stream ? "one stream" :
-             "spread streams", rate_seen);
+    what = one_stream ? "one stream" : "spread streams";
+    $display("MEASURE: %s, %0.3f requests issued a cycle", what, rate_seen);
     checks++;
     if (rate_seen < expected) begin
       errors++;
