@@ -1356,7 +1356,7 @@ Spacing  Where B takes A's update
 3+       B's stage R, buffer or memory
 =======  ===================================
 
-Both forward selects are formed a cycle ahead and registered, so stage C
+The forward select of stage C is formed in stage R and registered, so stage C
 starts from flops with a 2:1 select in front of the eight 64-bit adds. The
 snapshot copy compares UPDATED and the frame time with the key held in the
 unit (``m_key``), which a ``snap_valid`` pulse sets for the requests that
@@ -1387,7 +1387,10 @@ Port                 Width  Description
 With four ports of 64-octet frames (four counted frame ends of different
 streams every 10.5 cycles and a READ every 37 cycles), the queue held at most
 5 requests and the buffer at most 5 rows, and no batch was refused
-(``make test-unit-frer_counts``, seeds 1 to 3).
+(``make test-unit-frer_counts``, seeds 1 to 3). With batches of five
+beyond what the pipeline sustains, the same test measures 0.500 requests
+issued a cycle for spread streams, whose rows alternate issue and drain, and
+1.000 for one stream, whose rows merge in the buffer.
 
 Synthesized alone at 2,560 ps (``make synth-unit UNIT=isl_frer_counts``), the
 unit has 93,115 cells, 15,932 of them flops, and the 80 macros of the counter
@@ -1396,7 +1399,10 @@ latest path from the forward select of stage C through the counter adds into
 the row register of stage W. Synthesis trades spare time for area on this
 path and estimates that a build for speed would have about 820 ps to spare.
 The static timing report of the same netlist without the layout estimate
-puts the path 108 ps short. The unit is not yet laid out.
+puts the path 108 ps short. Laid out alone under the block's constraints
+(``make pnr-unit UNIT=isl_frer_counts``), the unit has every net routed, no
+routing violation, a worst setup slack of 304.9 ps (WC) and a worst hold
+slack of 4.0 ps (BC), and the routed netlist is proved equal to the RTL.
 
 8.7 Commands
 ------------

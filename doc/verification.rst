@@ -525,8 +525,9 @@ frer_counts           counter pipeline alone against a serial model: claimed bat
                       with commands, back-to-back updates of one stream at every
                       spacing, a write-back buffer that holds issues back, a nearly
                       full queue, batches beyond the room, snapshot keys in traffic
-                      and at quiet points, every stream read at the end, reset in
-                      mid-traffic
+                      and at quiet points, a key pulse one cycle before and in the
+                      cycle of a frame end's stage C, issue rates at saturation,
+                      every stream read at the end, reset in mid-traffic
 frer_beside           the unit beside the lane with a lane model: arrivals, releases
                       held on the row-ready flags, hints before, in and after the
                       arrival cycle or none, replicas on two ports in one cycle,
@@ -607,7 +608,35 @@ Proof                      Property                                         Size
 ``event_lane-lane_reach``  the depth of ``lane_due`` reaches four slots in  cover, 9 cycles
                            one cycle and the tagged event presented three
                            cycles after it falls due
+``frer_counts-``           under the counter pipeline's issue rule the      8 streams, rows of 4 bits,
+``cwb_youngest``           counter write-back buffer never holds more than  bounded to 14 cycles
+                           seven rows; the lookup of a stream hits exactly
+                           while a row of it waits and gives the last row
+                           inserted for it; a drain of a stream writes that
+                           row
+``frer_counts-``           the depth of ``cwb_youngest`` reaches seven      cover, 14 cycles
+``cwb_reach``              rows, an insert of the stream whose row drains
+                           in that cycle, and a merge
+``frer_counts-``           with six writes a cycle in any pattern of        4 entries, requests of 2
+``cq_order``               slots, and never more than the room that the     bits, bounded to 13
+                           claims leave, the count request queue drops      cycles
+                           nothing, and the n-th request written in slot
+                           and cycle order leaves as the n-th with its
+                           data; none leaves that was not written
+``frer_counts-``           the depth of ``cq_order`` reaches a full queue   cover, 13 cycles
+``cq_reach``               and the sixth request leaving after the
+                           pointers wrap
 =========================  ===============================================  ==========================
+
+The counter write-back buffer harness issues a writing request when a free
+input asks for one and the rule of the counter pipeline allows it, inserts it
+three cycles later with a free stream and row, and drains in every cycle with
+no issue, as the unit does. Under that rule the buffer holds at most seven
+rows, because the request inserted in a cycle counts against the limit in
+that cycle. With the merge exclusion of the draining head removed, the proof
+fails at step 6. The queue proof fails with the write offsets of the slots
+replaced by the slot numbers, and with a queue that refuses requests that
+would fill it exactly.
 
 The FIFO harness runs the write clock at one toggle per step and the read
 clock free, with one limit that the block's clocks meet: the numbers of rising
@@ -802,6 +831,13 @@ result that no index reaches, and row 73 runs a copy loop of the count-request
 pipeline one stage past its end. Both look equivalent, but the equivalence
 runs of both ended without a proof, one unable to match registers and the
 other unable to read its boxed submodules, so neither is proved or waived.
+
+Rows 74 to 77 are drawn in the FRER counter pipeline and ``make mutants``
+does not run them either. Each was applied to a copy and run against
+``test-unit-frer_counts`` (``mutants.py run --ids``), and all four are
+killed. Row 76, a wrong reset value of the write-back buffer occupancy,
+survived the first run, and the testbench now checks both occupancies in
+reset.
 
 2.6 Coverage
 ------------
@@ -1151,12 +1187,17 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ``isl_event_merger``    60,266    7,871       414.6 (WC)   16.6 (BC)    not run       open
 ``isl_lat_corr``        245,683   7,765       1.2 (WC)     9.9 (BC)     not run       open
 ``isl_capture_packer``  246,427   0           -44.0 (WC)   15.2 (BC)    proved        open
+``isl_frer_counts``     203,735   0           304.9 (WC)   4.0 (BC)     proved        closed
 ======================  ========  ==========  ===========  ===========  ============  ======
 
 ``isl_rx_port``, ``isl_time_base``, ``isl_stats``, ``isl_lat_corr`` and
 ``isl_capture_packer`` were laid out on the current RTL, with the receiver's split CRC step and the
 servo's split pair sum. The other rows are of the RTL at the time of their
 runs.
+
+``isl_frer_counts`` is part of ``isl_frer`` and is not in the make variable
+``PNR_UNITS``, so ``make pnr`` does not lay it out alone. Its row comes from
+``make pnr-unit UNIT=isl_frer_counts``.
 
 The first attempt at ``isl_port_time`` missed hold by 38.4 ps at BC. Its
 outputs leave flops directly, and the stock repair stopped at its buffer limit

@@ -21,6 +21,7 @@ module isl_frer_counts_checker (
     input logic [                      `ISL_FRER_CQ_W-1:0] queue_head,
     input logic                                          queue_overflow,
     input logic                                          wb_overflow,
+    input logic [                 `ISL_FRER_CWB_CNT_W-1:0] wb_used,
     input logic                                          c_valid_reg,
     input logic [                      `ISL_FRER_CQ_W-1:0] c_request_reg,
     input logic [                      `ISL_FRER_CT_W-1:0] c_row_in,
@@ -53,6 +54,10 @@ module isl_frer_counts_checker (
   a_wb_fits :
   assert property (@(posedge clk) disable iff (!rst_n) !wb_overflow)
   else $error("counter row dropped at the write-back buffer");
+
+  // The row inserted in a cycle counts against the issue limit in that cycle
+  a_wb_seven :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_used <= `ISL_FRER_CWB_DEPTH - 1);
 
   // ---------------------------------------------------------------------------
   // Memory port and walk
@@ -155,4 +160,65 @@ module isl_frer_counts_checker (
 
 endmodule
 
+// -----------------------------------------------------------------------------
+// Write-back buffer
+// -----------------------------------------------------------------------------
+// The lookup gives the last row inserted for a stream while that row waits,
+// a drain writes that row, and the buffer never holds more than eight rows.
+module isl_frer_cnt_wb_checker #(
+    parameter ROW_W = `ISL_FRER_CT_W
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           ins_valid,
+    input logic [       `ISL_FRER_AW-1:0] ins_handle,
+    input logic [              ROW_W-1:0] ins_row,
+    input logic                           drain,
+    input logic                           head_valid,
+    input logic [       `ISL_FRER_AW-1:0] head_handle,
+    input logic [              ROW_W-1:0] head_row,
+    input logic [       `ISL_FRER_AW-1:0] look_handle,
+    input logic                           look_hit,
+    input logic [              ROW_W-1:0] look_row,
+    input logic [`ISL_FRER_CWB_CNT_W-1:0] used,
+    input logic                           overflow
+);
+
+  logic [ROW_W-1:0] waiting[int];
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !overflow);
+
+  a_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) used <= `ISL_FRER_CWB_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting.delete();
+    end else begin
+      automatic int look = int'(look_handle);
+      automatic int head = int'(head_handle);
+
+      a_hit :
+      assert (look_hit == waiting.exists(look))
+      else $error("stream %0d: lookup hit %0d with a row waiting %0d", look, look_hit,
+                  waiting.exists(look));
+      if (waiting.exists(look)) begin
+        a_youngest :
+        assert (look_row == waiting[look])
+        else $error("stream %0d: lookup gave a row other than the last inserted", look);
+      end
+      if (drain && head_valid) begin
+        a_drain_latest :
+        assert (waiting.exists(head) && head_row == waiting[head])
+        else $error("stream %0d: drained a row other than the last inserted", head);
+        waiting.delete(head);
+      end
+      if (ins_valid) waiting[int'(ins_handle)] = ins_row;
+    end
+  end
+
+endmodule
+
 bind isl_frer_counts isl_frer_counts_checker u_checker (.*);
+bind isl_frer_cnt_wb isl_frer_cnt_wb_checker #(.ROW_W(ROW_W)) u_checker (.*);

@@ -190,7 +190,7 @@ module tb;
   int              stat_clears;
   int              stat_frames;
   int              stat_keys;
-  int              stat_wb_full;
+  int              stat_wb_high;
   int              stat_queue_high;
   int              stat_same_batch;
 
@@ -336,7 +336,7 @@ module tb;
       end
       busy = 1'b0;
     end
-    if (m_wb_used >= `ISL_FRER_CWB_DEPTH - 3) stat_wb_full++;
+    if (m_wb_used >= `ISL_FRER_CWB_DEPTH - 3) stat_wb_high++;
     if (m_queue_used >= DEPTH - 6) stat_queue_high++;
 
     // Requests that leave C2 in this cycle
@@ -412,6 +412,43 @@ module tb;
       traffic_cycle();
       if ($urandom_range(0, 599) == 0) quiet_key();
     end
+  endtask
+
+  // Batches of five beyond the rate the pipeline sustains, of one stream or of
+  // spread streams. Issues are counted from the room, which each issue
+  // raises by one.
+  task automatic saturate(int cycles, bit one_stream, real expected);
+    request_t        frames[$];
+    int              claims = 0;
+    int              room_start;
+    real             rate_seen;
+    string           what;
+
+    settle();
+    for (int c = 0; c < cycles + 100; c++) begin
+      if (c == 100) begin
+        room_start = m_room;
+        claims = 0;
+      end
+      step();
+      frames.delete();
+      now_ns += 3;
+      for (int i = 0; i < 5; i++) begin
+        frames.push_back(make_frame(one_stream ? hot[2] : $urandom_range(0, STREAMS - 1)));
+      end
+      if (5 <= int'(m_room)) claims += 5;
+      offer(frames, 1'b0, cmd_next);
+    end
+    step();
+    rate_seen = real'(int'(m_room) - room_start + claims) / real'(cycles);
+    what = one_stream ? "one stream" : "spread streams";
+    $display("MEASURE: %s, %0.3f requests issued a cycle", what, rate_seen);
+    checks++;
+    if (rate_seen < expected) begin
+      errors++;
+      $error("%0.3f requests a cycle, below %0.3f", rate_seen, expected);
+    end
+    settle();
   endtask
 
   // Four ports of 64-octet frames: four frame ends of different streams in
@@ -518,6 +555,82 @@ module tb;
     settle();
   endtask
 
+  // A key pulse one cycle before a frame end's stage C applies to it, and a
+  // pulse in the cycle of its stage C does not. The cycles from a claim to
+  // DONE of a lone command give the stage C cycle of a lone request.
+  task automatic key_boundary();
+    request_t        none[$];
+    request_t        frames[$];
+    request_t        cmd;
+    read_t           exp;
+    int              handle = hot[3];
+    int              latency;
+    longint unsigned start;
+    longint unsigned frame_ns;
+
+    for (int late = 0; late < 2; late++) begin
+      settle();
+      command('{op: OP_CLEAR, handle: handle, default: 0});
+      settle();
+
+      // One passed frame, then a key far ahead
+      step();
+      now_ns += 100;
+      frames = '{make_frame(handle)};
+      frames[0] = '{op: OP_COUNT, handle: handle, time_ns: now_ns, length: 64, passed: 1'b1,
+                    default: 0};
+      offer(frames, 1'b0, cmd);
+      settle();
+      step();
+      key        = now_ns + 1_000_000;
+      key_valid  = 1'b1;
+      snap_valid = 1'b1;
+      snap_key   = key;
+      settle();
+
+      // Stage C of a lone request
+      step();
+      start = cycle;
+      offer(none, 1'b1, '{op: OP_KEEP, handle: handle, default: 0});
+      do step(); while (busy);
+      latency = int'(cycle - start);
+      settle();
+
+      // A frame end whose time reaches the new key
+      step();
+      start = cycle;
+      now_ns += 10;
+      frame_ns = now_ns;
+      frames[0] = '{op: OP_COUNT, handle: handle, time_ns: frame_ns, length: 64, passed: 1'b1,
+                    default: 0};
+      offer(frames, 1'b0, cmd);
+      while (cycle < start + latency - 2 + late) step();
+      key        = frame_ns;
+      snap_valid = 1'b1;
+      snap_key   = key;
+      settle();
+
+      // The snapshot view holds the first frame's counts only when copied
+      exp.handle  = handle;
+      exp.updated = frame_ns;
+      for (int k = 0; k < K; k++) exp.view[k] = 0;
+      if (late == 0) begin
+        exp.view[0] = 1;
+        exp.view[6] = 1;
+        exp.view[7] = 64;
+      end
+      do step(); while (busy || m_room == 0);
+      offer(none, 1'b1, '{op: OP_READ, handle: handle, snap: 1'b1, default: 0});
+      reads_due[reads_due.size()-1] = exp;
+      settle();
+
+      // The model took the frame end with the old key, so the stream starts
+      // again from a CLEAR.
+      command('{op: OP_CLEAR, handle: handle, default: 0});
+      settle();
+    end
+  endtask
+
   // Reads every stream, live and through the snapshot
   task automatic read_all();
     for (int h = 0; h < STREAMS; h++) begin
@@ -547,6 +660,9 @@ module tb;
     expect_eq(m_init, 1, "walk flag in reset");
     expect_eq(m_key_valid, 0, "key in reset");
     expect_eq(m_done, 0, "DONE in reset");
+    expect_eq(m_read_valid, 0, "READ result in reset");
+    expect_eq(m_queue_used, 0, "queue occupancy in reset");
+    expect_eq(m_wb_used, 0, "write-back buffer occupancy in reset");
     while (1) begin
       @(negedge clk);
       if (!m_init) break;
@@ -589,6 +705,8 @@ module tb;
 
     directed();
     line_rate(20000);
+    saturate(2000, 1'b0, 0.49);
+    saturate(2000, 1'b1, 0.99);
 
     // Hot streams, several streams, every stream, then a mix, each light and
     // then past the rate the pipeline sustains
@@ -609,19 +727,22 @@ module tb;
     run(2000);
 
     settle();
+    key_boundary();
     read_all();
     settle();
     expect_eq(m_queue_used, 0, "queue empty at the end");
+    repeat (`ISL_FRER_CWB_DEPTH) step();
+    expect_eq(m_wb_used, 0, "write-back buffer drained at the end");
 
     $display("INFO: frame ends %0d, dropped for lack of room %0d, back to back %0d, same batch %0d",
              stat_frames, stat_dropped, stat_back_to_back, stat_same_batch);
     $display("INFO: READ results %0d, CLEARs %0d, keys %0d, snapshot copies %0d", stat_reads,
              stat_clears, stat_keys, stat_copies);
     $display("INFO: cycles with the write-back buffer holding issues back %0d, queue nearly full %0d",
-             stat_wb_full, stat_queue_high);
+             stat_wb_high, stat_queue_high);
     $display("RESULT: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 50000 && stat_dropped > 0 && stat_back_to_back > 1000 &&
-        stat_copies > 50 && stat_clears > 10 && stat_wb_full > 0 && stat_queue_high > 0 &&
+        stat_copies > 50 && stat_clears > 10 && stat_wb_high > 0 && stat_queue_high > 0 &&
         stat_same_batch > 100)
       $display("TEST PASSED");
     $finish;
