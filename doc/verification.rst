@@ -241,6 +241,11 @@ Target                        What it checks                                    
 ``test-top-gate-step``        a backward step 500 ns before a change time and a   R2-2, DR-08
                               forward step past it under line-rate traffic, then
                               a port reset while its list runs
+``test-top-gate-late-base``   a list of 396 entries on port 3 whose base time     gate mirror
+                              follows its change time by 2,368 ns, with a cycle
+                              of 96,710 ns and an extension of 67,755 ns, and a
+                              second list committed under traffic whose change
+                              falls in the first cycle within the extension
 ``test-top-pcapng``           every template frame captured whole, the ring       capture format
                               converted to pcapng and every frame decoded by
                               tshark, every record's header as a packet comment
@@ -951,6 +956,9 @@ Target                         Result  Figures
                                        change was pending
 ``test-top-gate-step``         pass    gate bits and time left code of 1,215 records checked, 8
                                        frames across a step or change, two step markers
+``test-top-gate-late-base``    fail    296 model errors on port 3, in records from 180.1 us on
+                                       checked after the second commit at 181.5 us, and GATE_CLOSE
+                                       and GATE_RESUME 31 and 30 against 22 decided
 ``test-top-pcapng``            pass    154 frames written, 154 decoded by tshark
 ``test-top-closetable``        pass    64 bursts outstanding at most, 105 of 105 buffers closed by
                                        the timer, 2,237 drops all in 3 staging markers
@@ -1057,9 +1065,9 @@ start first. In this run the builds of ``tb_trig`` and ``tb_anl`` started only a
 every unit build, and the target now starts the three top-level builds ahead
 of them. ``test-top-gate`` fails under Verilator alone with 444 model errors on
 port 3 from 178 us on, where the same seed passes in the simulator, whose
-random gate lists differ. Its data is not counted, so the target fails. The
-cause is not found, and a build without Verilator's expand pass fails in the
-same way. No point is excluded. The target took 57 minutes,
+random gate lists differ. Its data is not counted, so the target fails. Port 3
+there draws the list shape of ``test-top-gate-late-base``, which fails in the
+simulator in the same way (3.2). No point is excluded. The target took 57 minutes,
 102 runs passing, with ``COV_JOBS`` at 4 on a machine loaded by other
 jobs.
 
@@ -1095,8 +1103,17 @@ Test                           Issue
                                the port reset is neither recorded nor counted, while the
                                same mPacket in the first word and in about the twelfth is
                                received
+``test-top-gate-late-base``    the second change falls in the long list's first cycle with
+                               ``r`` within the extension, so the extended last cycle starts one
+                               cycle before the list's own change time and holds the last
+                               entry from that time on, 10 us before the commit that arms it.
+                               The model follows that rule, while the design runs the normal
+                               cycle up to the second change. The rule does not say what a
+                               commit made after the start of the held entry does.
 ``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
-                               errors on port 3 (3.1), so its run adds no data, and
+                               errors on port 3 (3.1), the case of
+                               ``test-top-gate-late-base`` drawn by its random lists there,
+                               so its run adds no data, and
                                ``test-trig-ontime`` is expected to fail there as it does in
                                the simulator
 =============================  ================================================================

@@ -2005,6 +2005,7 @@ module tb_top;
       "gate":         test_gate();
       "gate_change":  test_gate_change();
       "gate_step":    test_gate_step();
+      "gate_late_base": test_gate_late_base();
       "fragwrap":     test_fragwrap();
       "modes":        test_modes();
       "dropend":      test_dropend();

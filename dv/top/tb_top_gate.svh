@@ -497,3 +497,81 @@
     check(isl_model_stat(GSTAT_CUT) > 0, "no time left cut at a change or step");
     finish_test(2000);
   endtask
+
+  // List from a case file: a line of cycle, extension and the lead of the
+  // base time over the change time, then a line of gates and interval per entry
+  task automatic gate_read_list(string path, output gate_list_t list, output int unsigned lead);
+    int fd = $fopen(path, "r");
+    int unsigned gates;
+    int unsigned interval;
+    int gates_q[$];
+    int unsigned interval_q[$];
+    if (fd == 0) $fatal(1, "cannot open gate list %s", path);
+    if ($fscanf(fd, "%d %d %d", list.cycle, list.extension, lead) != 3)
+      $fatal(1, "gate list %s has no cycle line", path);
+    while ($fscanf(fd, "%h %d", gates, interval) == 2) begin
+      gates_q.push_back(int'(gates));
+      interval_q.push_back(interval);
+    end
+    $fclose(fd);
+    list.entries = gates_q.size();
+    list.gates = new[list.entries];
+    list.interval = new[list.entries];
+    foreach (gates_q[k]) begin
+      list.gates[k] = gates_q[k];
+      list.interval[k] = interval_q[k];
+    end
+    list.base = 0;
+  endtask
+
+  // A long list on port 3 whose base time is its change time, given ahead of
+  // it, with a long extension, then a one-entry list committed under traffic.
+  // The second change falls in the long list's first cycle with r below the
+  // extension, so its extended last cycle would start before that commit.
+  task automatic test_gate_late_base();
+    gate_list_t list;
+    string path;
+    int unsigned lead;
+    longint change;
+    bit accepted;
+    if (!$value$plusargs("gate_list=%s", path)) path = "dv/tests/cases/gate_late_base.txt";
+    gate_change_setup();
+    preempt_percent = 40;
+
+    // Fixed list A on ports 0 to 2, the case list on port 3
+    for (int p = 0; p < PORTS - 1; p++) begin
+      gate_fixed_list(list, 2000, gates_a, ivl_a, 0);
+      gate_write(p, list);
+      gate_commit(p, list, gate_change_ahead(20000), 1'b1, accepted);
+    end
+    gate_read_list(path, list, lead);
+    gate_write(PORTS - 1, list);
+    list.base = gate_change_ahead(20000);
+    change = list.base - lead;
+    gate_write_base(PORTS - 1, list.base);
+    $display("INFO port %0d: gate list of %0d entries, cycle %0d ns, extension %0d ns, base %0d ns, change time %0d ns",
+             PORTS - 1, list.entries, list.cycle, list.extension, list.base, change);
+    gate_commit(PORTS - 1, list, change, 1'b1, accepted);
+    gate_wait_swaps();
+
+    fork
+      traffic_all(40000.0, 4'b1111);
+      begin
+        repeat (2000) @(posedge core_clk);
+        gate_fixed_list(list, 5550, '{8'hFE}, '{5550}, 3555);
+        list.extension = 710;
+        gate_write(PORTS - 1, list);
+        change = gate_change_ahead(25000);
+        $display("INFO port %0d: gate list of 1 entries, cycle 5550 ns, extension 710 ns, base 3555 ns, change time %0d ns",
+                 PORTS - 1, change);
+        gate_commit(PORTS - 1, list, change, 1'b1, accepted);
+      end
+    join
+    drain();
+    gate_report();
+    check(isl_model_stat(GSTAT_CHECKED) > 1000, "fewer than 1,000 records with gate bits checked");
+    check(isl_model_stat(GSTAT_FIRST_OFF) > 0, "no frame started in a closed gate");
+    check_gate_counters();
+    check_no_drops();
+    finish_test(2000);
+  endtask

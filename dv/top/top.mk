@@ -23,7 +23,7 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-reset-port test-top-reset-core test-top-bigrec test-top-lines \
              test-top-stall test-top-clockloss test-top-config test-top-random \
              test-top-pcapng test-top-closetable test-top-gate test-top-gate-change \
-             test-top-gate-step test-top-verilator test-model \
+             test-top-gate-step test-top-gate-late-base test-top-verilator test-model \
              test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix test-top-dropwire \
              test-top-reset-open \
              test-top-preempt-errors
@@ -132,6 +132,9 @@ test-top-gate-change:
 
 test-top-gate-step:
 	$(call top_run,gate_step,27,)
+
+test-top-gate-late-base:
+	$(call top_run,gate_late_base,25,+gate_list=dv/tests/cases/gate_late_base.txt)
 
 test-top-pcapng:
 	$(call top_run,pcap,14,)
