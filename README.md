@@ -310,8 +310,16 @@ which gives each side of its ports half of the period.
   port pipes. That run's figures are not in the table above. Synthesis now
   keeps the borders of the port pipes, so that no register is shared by two
   of them, but `make synth` has not been run since.
+- A change that extends the old list's last cycle can be committed after
+  that cycle's held last entry has begun, when `r` is within the extension
+  but longer than the time from the commit to the change. The model then
+  holds that entry from its start, as the rule for the old list's last cycle
+  reads, while the design runs the normal cycle up to the change. The rule
+  does not cover such a commit. The test has it in the old list's first
+  cycle (`test-top-gate-late-base`).
 - `make coverage` fails, because `test-top-gate` fails under Verilator
-  alone with model errors on one port and so adds no data. The
+  alone with model errors on one port and so adds no data. Its random lists
+  there draw the case of `test-top-gate-late-base`. The
   unit testbenches that failed under Verilator alone now pass there
   (Islander-TSN Verification, sections 3.1 and 3.3).
 - `make ci` took about 40 minutes on eight cores, over the half hour that CI
