@@ -152,6 +152,17 @@ word's key field. The first word after a reset of the receive domain is adopted
 by the next mPacket whatever its key. A port whose enable bit is clear writes no
 entry.
 
+The hold stage computes a START's kind, frame and fragment numbers, preamble
+check, compensated time and the upper part of the key compare twice, once with
+the words in use and once with the pending word. The check stage, one cycle
+later, completes the key compare and picks one of the two sets. A word that
+arrives between the two stages replaces the pending word, so the check stage
+registers its own copy of the pending word (valid flag, enable, preemption,
+clamped maximum length, compensation, code table and the lower 24 bits of the
+key) alongside the precomputed fields. It adopts that copy, and a word that
+replaced it stays pending. Two STARTs are always at least two cycles apart at
+the check stage, so no adoption can fall between the copy and its use.
+
 3.3 Receive FIFO
 ----------------
 

@@ -686,11 +686,14 @@ every later one use the whole new word, and the pending word is then cleared.
 
 A new word replaces a pending word that has not been adopted. The receiver
 judges each mPacket against the pending word four cycles after its ``/S/``
-word was at the pins. For a word delivered in cycle ``r``, an mPacket whose
-``/S/`` word is at the pins in cycle ``r - 3`` or later is judged against the
-new word, one at ``r - 5`` or earlier against the word it replaced, and one at
-``r - 4`` adopts neither. An mPacket received without data (5.2) is judged one
-cycle later, so the same holds for it with ``r - 2``, ``r - 4`` and ``r - 3``.
+word was at the pins, and every mPacket is judged against exactly one word.
+For a word delivered in cycle ``r``, an mPacket whose ``/S/`` word is at the
+pins in cycle ``r - 3`` or later is judged against the new word, and one at
+``r - 4`` or earlier against the word it replaced. An mPacket judged against a
+word adopts that word when its key is reached, even where the new word has
+already replaced it (``r - 4``), and the new word then stays pending. An
+mPacket received without data (5.2) is judged one cycle later, so the same
+holds for it with ``r - 4`` and ``r - 5``.
 
 A line event is compensated with the latency compensation in use by the last
 mPacket received before its word, or by the reset values when there is none.

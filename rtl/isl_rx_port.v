@@ -28,7 +28,6 @@ module isl_rx_port (
   localparam LOW_DIFF_W = HALF_W + 2;
   localparam CRC_W = 32;
   localparam OS_DATA_W = 24;
-  localparam GEN_W = 3;
   localparam TYPE_W = 2;
   localparam CTRL_W = `ISL_RXE_W - `ISL_RXD_W - TYPE_W;
   localparam KEY_LOW_W = 24;
@@ -72,7 +71,14 @@ module isl_rx_port (
   reg  [     `ISL_CT_W-1:0] active_codes_reg;
   reg                       pending_valid_reg;
   reg  [   `ISL_PCFG_W-1:0] pending_reg;
-  reg  [         GEN_W-1:0] pending_gen_reg;
+
+  reg                       judged_valid_reg;
+  reg                       judged_enable_reg;
+  reg                       judged_preempt_reg;
+  reg  [    `ISL_LEN_W-1:0] judged_max_len_reg;
+  reg  [`ISL_LATCOMP_W-1:0] judged_latcomp_reg;
+  reg  [     `ISL_CT_W-1:0] judged_codes_reg;
+  reg  [     KEY_LOW_W-1:0] judged_key_low_reg;
 
   wire [`ISL_LATCOMP_W-1:0] pending_latcomp = pending_reg[`ISL_PCFG_LATCOMP];
   wire [    `ISL_LEN_W-1:0] pending_max_len = pending_reg[`ISL_PCFG_MAX_LEN];
@@ -239,7 +245,7 @@ module isl_rx_port (
   reg  [`ISL_TIME_W-1:0] check_time_pending_reg;
   reg                    check_key_high_gt_reg;
   reg                    check_key_high_eq_reg;
-  reg  [      GEN_W-1:0] check_gen_reg;
+  reg                    check_replaced_reg;
   reg                    check_locked_reg;
   reg  [`ISL_KIND_W-1:0] check_kind_cur_reg;
   reg  [            1:0] check_frame_cur_reg;
@@ -364,16 +370,16 @@ module isl_rx_port (
   // time restarts from 0 and cannot be judged until the servo acquires it.
   reg restart_reg;
   wire key_reached = restart_reg || check_key_high_gt_reg ||
-        (check_key_high_eq_reg && (pending_time_ns_low >= pending_key[KEY_LOW_W-1:0]));
-  wire adopt = check_is_start && pending_valid_reg && (check_gen_reg == pending_gen_reg) && key_reached;
+        (check_key_high_eq_reg && (pending_time_ns_low >= judged_key_low_reg));
+  wire adopt = check_is_start && judged_valid_reg && key_reached;
 
   wire [`ISL_KIND_W-1:0] start_kind = adopt ? check_kind_pending_reg : check_kind_cur_reg;
   wire [1:0] start_frame = adopt ? check_frame_pending_reg : check_frame_cur_reg;
   wire [1:0] start_frag = adopt ? check_frag_pending_reg : check_frag_cur_reg;
   wire start_bad_pre = adopt ? check_bad_pre_pending_reg : check_bad_pre_cur_reg;
   wire [`ISL_TIME_W-1:0] start_time = adopt ? check_time_pending_reg : check_time_cur_reg;
-  wire start_enable = adopt ? pending_reg[`ISL_PCFG_ENABLE] : active_enable_reg;
-  wire start_preempt = adopt ? pending_reg[`ISL_PCFG_PREEMPT] : active_preempt_reg;
+  wire start_enable = adopt ? judged_enable_reg : active_enable_reg;
+  wire start_preempt = adopt ? judged_preempt_reg : active_preempt_reg;
 
   wire frame_match = frame_open_reg && (start_frame == frame_number_reg) && (start_frag == frame_expect_reg);
   wire start_is_cont = (start_kind == `ISL_KIND_CONT);
@@ -502,7 +508,6 @@ module isl_rx_port (
     check_time_pending_reg    <= {high_pending, low_pending[HALF_W-1:0]};
     check_key_high_gt_reg     <= key_high_gt;
     check_key_high_eq_reg     <= key_high_eq;
-    check_gen_reg             <= pending_gen_reg;
     check_locked_reg          <= hold_locked_reg;
     check_kind_cur_reg        <= kind_cur;
     check_frame_cur_reg       <= frame_cur;
@@ -544,7 +549,7 @@ module isl_rx_port (
       frame_open_reg <= 1'b0;
     end else if (frame_update) begin
       frame_open_reg <= (check_result == `ISL_CHK_MCRC);
-    end else if (adopt && !pending_reg[`ISL_PCFG_PREEMPT]) begin
+    end else if (adopt && !judged_preempt_reg) begin
       frame_open_reg <= 1'b0;
     end
   end
@@ -587,22 +592,43 @@ module isl_rx_port (
       active_latcomp_reg <= {`ISL_LATCOMP_W{1'b0}};
       active_codes_reg   <= `ISL_CT_RESET;
     end else if (adopt) begin
-      active_enable_reg  <= pending_reg[`ISL_PCFG_ENABLE];
-      active_preempt_reg <= pending_reg[`ISL_PCFG_PREEMPT];
-      active_max_len_reg <= adopted_max_len;
-      active_latcomp_reg <= pending_latcomp;
-      active_codes_reg   <= pending_reg[`ISL_PCFG_CODES];
+      active_enable_reg  <= judged_enable_reg;
+      active_preempt_reg <= judged_preempt_reg;
+      active_max_len_reg <= judged_max_len_reg;
+      active_latcomp_reg <= judged_latcomp_reg;
+      active_codes_reg   <= judged_codes_reg;
+    end
+  end
+
+  // A new word can replace the pending one between the hold and check stages.
+  // The check stage therefore keeps a copy of the word its fields were computed
+  // against and adopts that copy, so that an mPacket never adopts neither word.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_replaced_reg <= 1'b0;
+      judged_valid_reg   <= 1'b0;
+    end else begin
+      check_replaced_reg <= cfg_valid;
+      judged_valid_reg   <= pending_valid_reg;
     end
   end
 
   always @(posedge clk) begin
+    judged_enable_reg  <= pending_reg[`ISL_PCFG_ENABLE];
+    judged_preempt_reg <= pending_reg[`ISL_PCFG_PREEMPT];
+    judged_max_len_reg <= adopted_max_len;
+    judged_latcomp_reg <= pending_latcomp;
+    judged_codes_reg   <= pending_reg[`ISL_PCFG_CODES];
+    judged_key_low_reg <= pending_key[KEY_LOW_W-1:0];
+  end
+
+  // A word that replaced the adopted copy stays pending
+  always @(posedge clk) begin
     if (!rst_n) begin
       pending_valid_reg <= 1'b0;
-      pending_gen_reg   <= {GEN_W{1'b0}};
     end else if (cfg_valid) begin
       pending_valid_reg <= 1'b1;
-      pending_gen_reg   <= pending_gen_reg + 1'b1;
-    end else if (adopt) begin
+    end else if (adopt && !check_replaced_reg) begin
       pending_valid_reg <= 1'b0;
     end
   end

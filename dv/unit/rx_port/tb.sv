@@ -253,6 +253,10 @@ module tb;
   bit                  m_pending_valid;
   bit                  m_restart;
   bit [         239:0] m_pending;
+  int                  m_pending_tag;
+  // Pulse word of the word adopted at each start, -1 for none
+  int                  adopted_word;
+  int                  adopted_at_start       [int];
   bit                  m_frame_open;
   bit [           1:0] m_frame_number;
   bit [           1:0] m_frame_expect;
@@ -391,16 +395,19 @@ module tb;
     cur.may_cut      = may_cut;
     cur_data.delete();
     cur_ctrl.delete();
-    // A word pulsed up to three cycles after the /S/ word counts, one pulsed four
-    // cycles after it leaves this mPacket with neither word.
+    // A word pulsed up to three cycles after the /S/ word is the one judged. A
+    // word pulsed four cycles after it comes too late, so the mPacket adopts the
+    // word it replaced and the new word stays pending.
     for (int r = w + 1; r <= w + 3; r++) begin
       if (sched_cfg.exists(r) && !cfg_applied.exists(r)) begin
         m_pending_valid = 1'b1;
         m_pending = sched_cfg_word[r];
+        m_pending_tag = r;
         cfg_applied[r] = 1'b1;
       end
     end
-    if (m_pending_valid && !sched_cfg.exists(w + 4)) begin
+    adopted_word = -1;
+    if (m_pending_valid) begin
       bit [79:0] stamp = base - {48'd0, m_pending[`ISL_PCFG_LATCOMP]};
       // The first word after a reset is adopted whatever its key
       if (m_restart || stamp[79:16] >= m_pending[`ISL_PCFG_KEY]) begin
@@ -412,6 +419,7 @@ module tb;
         m_latcomp       = m_pending[`ISL_PCFG_LATCOMP];
         m_codes         = m_pending[`ISL_PCFG_CODES];
         m_pending_valid = 1'b0;
+        adopted_word    = m_pending_tag;
         if (!m_preempt) m_frame_open = 1'b0;
       end
     end
@@ -420,6 +428,7 @@ module tb;
     cur.preempt     = m_preempt;
     cur.table_codes = m_codes;
     cur.max_len     = m_max_len;
+    adopted_at_start[w] = adopted_word;
     stat_starts++;
     stat_lane[lane]++;
   endfunction
@@ -588,6 +597,7 @@ module tb;
     int blocked_word = -1;
     int late_word = -1;
     mode = MODE_BETWEEN;
+    adopted_at_start.delete();
     for (int w = 0; w < words; w++) begin
       bit [7:0] d[8];
       bit c[8];
@@ -603,6 +613,7 @@ module tb;
       if (sched_cfg.exists(w) && !cfg_applied.exists(w)) begin
         m_pending_valid = 1'b1;
         m_pending = sched_cfg_word[w];
+        m_pending_tag = w;
       end
       // After a start received without data the search resumes three words on.
       if (mode == MODE_SKIP && w >= late_word + 3) mode = MODE_DISCARD;
@@ -1296,6 +1307,77 @@ module tb;
     end
   endtask
 
+  // A newer word pulsed two to six cycles after a /S/ word while an older word
+  // is pending, after a reset of the receive domain (older word redelivered in
+  // the second cycle) and in normal operation. The three words differ in
+  // preemption and compensation, so every START shows the word it adopted.
+  task automatic check_adopted(int start_word, int expect_word, string where);
+    checks++;
+    if (!adopted_at_start.exists(start_word)) begin
+      errors++;
+      $error("%s: no mPacket starts at word %0d", where, start_word);
+    end else if (adopted_at_start[start_word] != expect_word) begin
+      errors++;
+      $error("%s: mPacket at word %0d adopted the word of pulse %0d, not %0d", where, start_word,
+             adopted_at_start[start_word], expect_word);
+    end
+  endtask
+
+  task automatic test_config_handover();
+    bit [239:0] word_in_use = make_cfg(1, 1, 9216, 32'h0000_4000, codes, 0);
+    bit [239:0] word_older = make_cfg(1, 1, 9216, 32'h0001_0000, codes, 0);
+    for (int after_reset = 0; after_reset < 2; after_reset++) begin
+      for (int d = 2; d <= 6; d++) begin
+        for (int far_key = 0; far_key < 2; far_key++) begin
+          int start_word;
+          int older_word;
+          int second_word;
+          int expect_second;
+          bit [239:0] word_newer = make_cfg(1, 0, 9216, 32'h0002_0000, codes,
+                                            far_key ? 64'hFFFF_0000_0000_0000 : 64'd0);
+          string where = $sformatf("%s, newer word %0d cycles after the /S/ word, %s key",
+                                   after_reset ? "after a port reset" : "in normal operation", d,
+                                   far_key ? "far" : "zero");
+          config_word(word_in_use);
+          express(64, 0);
+          if (after_reset) begin
+            to_word();
+            idles(8 * 2);
+            run(1'b1);
+            port_reset(3);
+            older_word = 1;
+          end else begin
+            run();
+            idles(8 * 8);
+            older_word = word_now();
+          end
+          sched_cfg[older_word] = 1'b1;
+          sched_cfg_word[older_word] = word_older;
+          idles(8 * 3);
+          start_word = word_now();
+          sched_cfg[start_word+d] = 1'b1;
+          sched_cfg_word[start_word+d] = word_newer;
+          express(64, (2 * d + far_key) % 8);
+          idles(8 * 12);
+          to_word();
+          second_word = word_now();
+          express(64, 5);
+          run();
+          // The newer word is judged from three cycles after the /S/ word on, and
+          // after a reset the first word is adopted whatever its key.
+          if (d <= 3) begin
+            check_adopted(start_word, (after_reset || !far_key) ? start_word + d : -1, where);
+            expect_second = -1;
+          end else begin
+            check_adopted(start_word, older_word, where);
+            expect_second = far_key ? -1 : start_word + d;
+          end
+          check_adopted(second_word, expect_second, where);
+        end
+      end
+    end
+  endtask
+
   task automatic test_resets();
     bit [7:0] h[7];
     bit [7:0] q[$];
@@ -1462,6 +1544,7 @@ module tb;
     test_time_carry();
     test_time_exact();
     test_config_timing();
+    test_config_handover();
     test_resets();
     for (int i = 0; i < 6; i++) test_random(300);
 
