@@ -451,7 +451,7 @@ after a core reset                                    may be captured, so they m
                                                       yet at the pins when the reset starts
 How long an applied word takes to reach the receive   up to 200 ns, so mPackets that start in that time
 domain after its key (an mPacket that starts before   after the key may miss it. ``test-top-modes`` starts
-it arrives takes neither word, 5.8)                   no mPacket from 150 ns before a key to 450 ns after
+it arrives keeps the word in use, 5.8)                no mPacket from 150 ns before a key to 450 ns after
 Which entry an extended last cycle holds from         the last entry run before ``S + C0``
 ``S + C0`` to ``E`` (16.3.2)
 Does a swap or step between the first octet and the   yes, such a close gives GATE_CLOSED without GUARD,
@@ -480,7 +480,10 @@ Unit                  What it checks
 ====================  ==============================================================
 rx_port               delineation, code table, CRC and mCRC, errors, per-entry code
                       errors, line events, timestamps, cuts ended by an idle or a
-                      ``/S/`` on every pair of lanes, starts received without data
+                      ``/S/`` on every pair of lanes, starts received without data,
+                      the word each mPacket adopts when a newer word arrives two to
+                      six cycles after its ``/S/`` word, in normal operation and
+                      after a port reset
 async_fifo            crossing under traffic, each reset alone, pointer clears
 time_base             PTP time, set, steps with the step lead, slew, 1PPS, servo
 bus_sync, ram         configuration crossing, RAM wrappers against their macros
