@@ -1180,7 +1180,7 @@ both corners, with the corner of the worst path.
 Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivalence   Result
                                   violations
 ======================  ========  ==========  ===========  ===========  ============  ======
-``isl_rx_port``         15,589    0           301.1 (WC)   13.5 (BC)    proved        closed
+``isl_rx_port``         16,636    0           296.7 (WC)   15.1 (BC)    proved        closed
 ``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
 ``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
 ``isl_time_base``       54,985    0           131.6 (WC)   11.2 (BC)    proved        closed
@@ -1194,8 +1194,8 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ======================  ========  ==========  ===========  ===========  ============  ======
 
 ``isl_rx_port``, ``isl_time_base``, ``isl_stats``, ``isl_lat_corr`` and
-``isl_capture_packer`` were laid out on the current RTL, with the receiver's split CRC step and the
-servo's split pair sum. The other rows are of the RTL at the time of their
+``isl_capture_packer`` were laid out on the current RTL, with the receiver's split CRC step and
+judged-word copy and the servo's split pair sum. The other rows are of the RTL at the time of their
 runs.
 
 ``isl_frer_counts`` is part of ``isl_frer`` and is not in the make variable

@@ -187,7 +187,7 @@ measured each.
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
-| Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 15,589 cells placed, every net routed, no routing violation, worst setup slack 301.1 ps (WC), worst hold slack 13.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
+| Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 16,636 cells placed, every net routed, no routing violation, worst setup slack 296.7 ps (WC), worst hold slack 15.1 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
 | Layout of `isl_regs` alone, ASAP7, 2,560 ps, WC and BC | 21,044 cells placed, every net routed, no routing violation, worst setup slack 340.6 ps (WC), worst hold slack 10.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_regs` |
 | Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 91,346 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 133.8 ps (WC), worst hold slack 8.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
 | Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 54,985 cells placed, every net routed, no routing violation, worst setup slack 131.6 ps (WC), worst hold slack 11.2 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
