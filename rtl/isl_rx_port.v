@@ -602,7 +602,7 @@ module isl_rx_port (
 
   // A new word can replace the pending one between the hold and check stages.
   // The check stage therefore keeps a copy of the word its fields were computed
-  // against and adopts that copy, so that an mPacket never adopts neither word.
+  // against and adopts that copy, so that every mPacket is judged by one word.
   always @(posedge clk) begin
     if (!rst_n) begin
       check_replaced_reg <= 1'b0;
