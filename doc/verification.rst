@@ -456,7 +456,7 @@ after a core reset                                    may be captured, so they m
                                                       yet at the pins when the reset starts
 How long an applied word takes to reach the receive   up to 200 ns, so mPackets that start in that time
 domain after its key (an mPacket that starts before   after the key may miss it. ``test-top-modes`` starts
-it arrives takes neither word, 5.8)                   no mPacket from 150 ns before a key to 450 ns after
+it arrives keeps the word in use, 5.8)                no mPacket from 150 ns before a key to 450 ns after
 Which entry an extended last cycle holds from         the last entry run before ``S + C0``
 ``S + C0`` to ``E`` (16.3.2)
 Does a swap or step between the first octet and the   yes, such a close gives GATE_CLOSED without GUARD,
@@ -485,7 +485,10 @@ Unit                  What it checks
 ====================  ==============================================================
 rx_port               delineation, code table, CRC and mCRC, errors, per-entry code
                       errors, line events, timestamps, cuts ended by an idle or a
-                      ``/S/`` on every pair of lanes, starts received without data
+                      ``/S/`` on every pair of lanes, starts received without data,
+                      the word each mPacket adopts when a newer word arrives two to
+                      six cycles after its ``/S/`` word, in normal operation and
+                      after a port reset
 async_fifo            crossing under traffic, each reset alone, pointer clears
 time_base             PTP time, set, steps with the step lead, slew, 1PPS, servo
 bus_sync, ram         configuration crossing, RAM wrappers against their macros
@@ -1194,7 +1197,7 @@ both corners, with the corner of the worst path.
 Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivalence   Result
                                   violations
 ======================  ========  ==========  ===========  ===========  ============  ======
-``isl_rx_port``         15,589    0           301.1 (WC)   13.5 (BC)    proved        closed
+``isl_rx_port``         16,636    0           296.7 (WC)   15.1 (BC)    proved        closed
 ``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
 ``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
 ``isl_time_base``       54,985    0           131.6 (WC)   11.2 (BC)    proved        closed
@@ -1208,8 +1211,8 @@ Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivale
 ======================  ========  ==========  ===========  ===========  ============  ======
 
 ``isl_rx_port``, ``isl_time_base``, ``isl_stats``, ``isl_lat_corr`` and
-``isl_capture_packer`` were laid out on the current RTL, with the receiver's split CRC step and the
-servo's split pair sum. The other rows are of the RTL at the time of their
+``isl_capture_packer`` were laid out on the current RTL, with the receiver's split CRC step and
+judged-word copy and the servo's split pair sum. The other rows are of the RTL at the time of their
 runs.
 
 ``isl_frer_counts`` is part of ``isl_frer`` and is not in the make variable
