@@ -831,21 +831,21 @@ but no proof covers them, so both rows stay waived. These runs were made
 outside the make targets, and ``waivers.txt`` gives each row's runs.
 
 Rows 44 to 47 lay in the FRER unit with the event queue and left the table
-with their files. Rows 66 to 69 lie in the FRER verdict stages and rows 70 to
-73 in the rest of the FRER unit beside the lane, and ``make mutants`` does not
-run them. ``test-unit-frer_beside``
-kills rows 70 and 71. Rows 72 and 73 survive it. Row 72 sets bits of a lookup
-result that no index reaches, and row 73 runs a copy loop of the count-request
-pipeline one stage past its end. Both look equivalent, but the equivalence
-runs of both ended without a proof, one unable to match registers and the
-other unable to read its boxed submodules, so neither is proved or waived.
+with their files. Rows 66 to 69 lie in the FRER verdict stages, rows 70 to 73
+in the rest of the FRER unit beside the lane and rows 74 to 77 in its counter
+pipeline. The unit is part of the block and its tests pass, so the rows that
+its tests kill (66, 67, 70, 71 and 74 to 77) run in ``make mutants``. Row 76,
+a wrong reset value of the write-back buffer occupancy, survived its first
+run, and the counter testbench now checks both occupancies in reset.
 
-Rows 74 to 77 are drawn in the FRER counter pipeline and ``make mutants``
-does not run them either. Each was applied to a copy and run against
-``test-unit-frer_counts`` (``mutants.py run --ids``), and all four are
-killed. Row 76, a wrong reset value of the write-back buffer occupancy,
-survived the first run, and the testbench now checks both occupancies in
-reset.
+Rows 68, 69, 72 and 73 survive their tests and are neither proved equivalent
+nor waived, so they are kept out of ``make mutants`` (ci column ``no``).
+Row 68 sets row offsets of the command positions, which only a row builder
+reads, behind a passed bit that is always zero for a command position. Row 69
+adds a loop pass past the last position, whose reads lie outside their
+vectors. Row 72 sets bits of a lookup result that no index reaches, and row
+73 runs a copy loop of the count-request pipeline one stage past its end. All
+four look equivalent, but their equivalence runs ended without a proof.
 
 2.6 Coverage
 ------------
@@ -1017,9 +1017,9 @@ Target                         Result  Figures
                                        one truncated record on port 0, ABANDONED and CONT_NO_OPEN
                                        once, FRER and end event counters as the model gives, port 0
                                        locked again 23.8 us after its reset; both firings on time
-``test-anl-reset-port-word7``  fail    the continuation in the seventh word after the reset gives
-                                       no record and no count: port 0 one record and one MPACKETS
-                                       short, CONT_NO_OPEN + 0 (3.2)
+``test-anl-reset-port-word7``  pass    the continuation in the seventh word after the reset gives
+                                       its record and is counted once in MPACKETS, both firings on
+                                       time
 ``test-anl-reset-core``        pass    55 frames outstanding at the reset, every counter 0 after
                                        it, then 3,554 analyzed frame ends and 882 latency samples
                                        against the models, one firing
@@ -1102,10 +1102,6 @@ Test                           Issue
 =============================  ================================================================
 ``test-top-timing-sweep``      below about 25 ppm the servo has no beat flip within 100 us, so
                                ports keep their acquisition error of up to 0.64 ns
-``test-anl-reset-port-word7``  the continuation whose ``/S/`` is in the seventh word after
-                               the port reset is neither recorded nor counted, while the
-                               same mPacket in the first word and in about the twelfth is
-                               received
 ``test-top-gate-late-base``    the second change falls in the long list's first cycle with
                                ``r`` within the extension, so the extended last cycle starts one
                                cycle before the list's own change time and holds the last
@@ -1116,9 +1112,8 @@ Test                           Issue
 ``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
                                errors on port 3 (3.1), the case of
                                ``test-top-gate-late-base`` drawn by its random lists there,
-                               so its run adds no data, and
-                               ``test-trig-ontime`` is expected to fail there as it does in
-                               the simulator
+                               so its run adds no data, and the four FRER window cover
+                               points have no binding in the FRER unit beside the lane
 =============================  ================================================================
 
 3.3 Verilator and random start state

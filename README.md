@@ -80,8 +80,11 @@ through an AXI4-Lite slave.
 - Four trigger sequencers of eight stages with thresholds, windows, timers and
   jumps, five events a cycle, trigger inputs, TRIGGER and STOPPED records and
   the triggered-stop capture mode.
-- FRER analyzer for 4,096 streams with 128-frame history windows, per-stream
-  64-bit counters with snapshot, and forwarding of in-flight updates.
+- FRER analyzer for 4,096 streams beside the event lane, with 128-frame
+  history windows, rows prefetched from the stream table's and parser's
+  results, the verdicts of a whole lane batch decided in two cycles, and
+  per-stream 64-bit counters with snapshot updated in lane order by a
+  pipeline of their own.
 - Statistics per port and per port and class, 64 bits, with an atomic
   snapshot at a PTP time.
 - Latency correlator for two tap pairs with hashed tables, a scrubber and
@@ -193,7 +196,7 @@ measured each.
 | Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 54,985 cells placed, every net routed, no routing violation, worst setup slack 131.6 ps (WC), worst hold slack 11.2 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
 | Layout of `isl_stream_id` alone, ASAP7, 2,560 ps, WC and BC | 80,825 cells placed with 40 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 69.0 ps (WC), worst hold slack 12.6 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stream_id` |
 | Layout of `isl_stats` alone, ASAP7, 2,560 ps, WC and BC | 105,499 cells placed with 4 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 101.1 ps (WC), worst hold slack 17.0 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stats` |
-| Layout of `isl_frer_counts` alone, ASAP7, 2,560 ps, WC and BC | 203,735 cells placed with 80 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 304.9 ps (WC), worst hold slack 4.0 ps (BC), routed netlist proved equal to the RTL; the unit is not yet part of the block | `make pnr-unit UNIT=isl_frer_counts` |
+| Layout of `isl_frer_counts` alone, ASAP7, 2,560 ps, WC and BC | 203,735 cells placed with 80 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 304.9 ps (WC), worst hold slack 4.0 ps (BC), routed netlist proved equal to the RTL; the counter pipeline of `isl_frer` | `make pnr-unit UNIT=isl_frer_counts` |
 | Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,851 cells, every net routed, no routing violation, worst setup slack 361.6 ps (WC), worst hold slack 16.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
 | Top-level smoke test on the whole-design netlist | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
 | Whole-design netlist from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
@@ -204,6 +207,8 @@ measured each.
 | Capture packer, whole unit with staging rows free: lane records taken in order, each placed or dropped once, every drop marker counting exactly the drops since the previous one | no counterexample in 12 cycles, bounded, DMA error held low | `make formal-capture_packer-packer_count` |
 | Event lane, port 0 and the trigger inputs delivering, LATCOMP free: keys never decrease, tokens never pass an event, every event once in its source's order | no counterexample in 8 cycles (one output cycle), bounded | `make formal-event_lane-lane_order` |
 | Event lane, LATCOMP at 0, events on time: from cycle c + 3 on, a due event leaves or an event ahead of it leaves | no counterexample in 9 cycles (two output cycles), bounded | `make formal-event_lane-lane_due` |
+| FRER counter write-back buffer, 8 streams, rows of 4 bits: never more than seven rows, a lookup gives the last row inserted for its stream, a drain writes that row | no counterexample in 14 cycles, bounded | `make formal-frer_counts-cwb_youngest` |
+| FRER count request queue, 4 entries, six writes a cycle within the room: nothing dropped or invented, requests leave in order with their data | no counterexample in 13 cycles, bounded | `make formal-frer_counts-cq_order` |
 | Line and branch points of the RTL, 102 passing runs of the three top-level and 19 unit testbenches under Verilator | lines 97.7 %, branches 97.2 % (target 90 %) | `make coverage` |
 | Cover points of the test plan (`dv/cover/points.txt`) | 89 of 89 hit (target every one) | `make coverage` |
 
@@ -236,6 +241,23 @@ which gives each side of its ports half of the period.
 | Glue logic of the top and of `isl_analysis` | 38,836 | 0 | 0 |
 | Total | 1,647,672 | 323,859 | 453 |
 
+## Release
+
+Release 1.0 is withheld. The block has all its features, but the following
+items of the known issues stand against a release:
+
+- Gate annotation for a list change committed after the start of the old
+  list's held last entry is not defined by the specification, and the design
+  and the model disagree on the gate states and time left of the frames that
+  follow (`test-top-gate-late-base`).
+- The core clock is not shown to meet 2,560 ps for the whole design, and the
+  FRER unit, the event lane and the trigger sequencers miss it alone. Three
+  units did not close in layout and four have not been laid out.
+- Two ports within about 25 ppm of the core clock disagree by up to 1.11 ns,
+  over the 1.0 ns target.
+- `make coverage` fails, four mutant rows are waived against a limit of two,
+  and four mutant rows of the FRER unit survive unproved.
+
 ## Known issues
 
 - Below about 25 ppm of port clock offset the servo cannot observe a static
@@ -253,22 +275,13 @@ which gives each side of its ports half of the period.
   short). With the lane's ports timed as flop outputs, in diagnostic runs
   outside the make targets, it missed by 108 to 335 ps, each time in V2's
   chain and row build.
-- An mPacket whose `/S/` is in the seventh receive word after a port reset
-  ends is neither recorded nor counted, while the same mPacket in the first
-  word after the reset is received (`test-anl-reset-port-word7`).
-- Two of the four mutant rows drawn in the FRER verdict stages (68 and 69)
-  survive `test-unit-frer_verdict`, and neither is proved equivalent. Row 68
-  sets row offsets of the command positions, which only a row builder reads,
-  behind the passed bit of a command position, which is always zero. An eqy
-  run over the flattened verdict stages did not finish: eqy's own partitions
-  number about 50,000, and as one partition the problem ran out of memory.
-  Row 69 adds a loop pass past the last position, whose reads lie outside
-  their vectors. An eqy run on the chain stage alone, read by the
-  SystemVerilog reader with undefined values tied to zero, found no
-  difference at its first step but had not finished its induction step after
-  30 minutes, and with the Verilog reader it finds a difference. Neither row
-  has a job in `dv/mutants/equiv.csv`, neither is among the rows that
-  `make mutants` runs, and neither is waived.
+- Four mutant rows of the FRER unit beside the lane (68 and 69 in its verdict
+  stages, 72 and 73 in its row table and top) survive their unit tests and
+  are neither proved equivalent nor waived. They are kept out of `make
+  mutants`, although the unit's other rows run there. Each looks equivalent
+  (a bit that nothing reads, a loop pass past the last position), but their
+  equivalence runs ended without a proof (Islander-TSN Verification,
+  section 2.5).
 - The TRIGGER record converts its fire time with the epoch in force at its
   place in the ring, so a step between event and firing offsets it.
 - A record builder's drop marker that was placed in staging and is then lost
@@ -288,28 +301,28 @@ which gives each side of its ports half of the period.
   asserts, and its assume-guarantee run did not finish. Row 61 fails a run from
   reset with free inputs, and the runs of row 18, from reset and with eqy, reach
   no result.
-- The FRER event queue and write-back buffer and the DMA's per-buffer storage
-  are flop arrays, not RAM wrappers, because they are read at several places
-  in one cycle. The design document's section on flop arrays gives the reason
-  for each of the other large flop groups.
-- The whole design misses 2,560 ps on the core clock by 204 ps in the synthesis
-  estimate (`make synth`), on the path from the FRER event queue into the
-  trigger sequencers' watermark compare, between two units. Runs of nearly the
-  same design have put this miss between 27 and 204 ps. The estimate names
-  only the worst path of a clock. A trial synthesis outside the make targets,
-  with the FRER outputs registered, showed the sequencers' own stage from the
-  time compare to the crossing flags next. The sequencers now register the
-  lane's batch and subtract the slot times in a stage of their own. Alone
-  they meet the period by the estimate, but the timing that repeats it with
-  longer wires and less repair misses by 275 ps inside their stage chain
-  (`make synth-unit UNIT=isl_trigger_seq`). The whole design has not been
-  synthesized since. The receive clocks meet the period.
-  A later `make synth` run with the one-period crossing bounds in place of the
-  clock-group cut missed the core clock by 230 ps on a path between the gate
-  mirrors of ports 0 and 1, where synthesis had shared equal registers of two
-  port pipes. That run's figures are not in the table above. Synthesis now
-  keeps the borders of the port pipes, so that no register is shared by two
-  of them, but `make synth` has not been run since.
+- The FRER row table, side array, request queue and write-back buffers and
+  the DMA's per-buffer storage are flop arrays, not RAM wrappers, because they
+  are compared or read at several places in one cycle. The design document's
+  section on flop arrays gives the reason for each of the other large flop
+  groups.
+- The core clock's 2,560 ps is not shown met for the whole design. The last
+  whole-design `make synth` in the table above missed it by 204 ps, on a path
+  from the FRER event queue into the trigger sequencers' watermark compare.
+  That queue is gone: FRER now sits beside the event lane and the sequencers
+  register the lane's batch. The whole design has not been synthesized since
+  this change, nor since synthesis was told to keep the port pipes apart
+  (an earlier run had missed by 230 ps between two port pipes' gate mirrors,
+  where it had shared their registers). Alone, the trigger sequencers meet the
+  period by the estimate, but the timing with longer wires and less repair
+  misses by 275 ps inside their stage chain
+  (`make synth-unit UNIT=isl_trigger_seq`). The FRER unit alone misses by
+  575 ps (`make synth-unit UNIT=isl_frer`), with the latest path from its lane
+  batch port, which that target times half a period late, and the next in the
+  chain and row build of its verdict stage V2, 294 ps short. The event lane
+  alone misses by 142 ps in its release decision
+  (`make synth-unit UNIT=isl_event_lane`). The receive clocks met the period
+  in the last whole-design run.
 - A change that extends the old list's last cycle can be committed after
   that cycle's held last entry has begun, when `r` is within the extension
   but longer than the time from the commit to the change. The model then
@@ -352,7 +365,10 @@ which gives each side of its ports half of the period.
   crossings sit in the top level, which has not been laid out, so their
   one-period bounds have not been checked in a layout.
 - Formal proofs cover the receive FIFO, the record lane, the trigger
-  sequencer's stage chain, the capture packer and the event lane, all bounded.
+  sequencer's stage chain, the capture packer, the event lane and the FRER
+  counter pipeline's request queue and write-back buffer, all bounded.
   The event lane proofs run with two of its five sources delivering, because
-  the solver did not finish the first output cycle with three or five. FRER
-  has none yet.
+  the solver did not finish the first output cycle with three or five, and
+  they leave the lane's row-ready inputs free, so the hold of analyzed frame
+  ends for their rows is checked only in simulation. No proof covers FRER's
+  row table and verdict stages against serial execution.
