@@ -87,27 +87,8 @@ module isl_trg_chain (
     end
   endfunction
 
-  // Magnitude order {greater, equal} as a tree of bit pairs. Written out so
-  // that the depth stays logarithmic however much slack synthesis assumes.
-  function [1:0] order;
-    input [63:0] a;
-    input [63:0] b;
-    reg     [63:0] greater;
-    reg     [63:0] equal;
-    integer        bit_index;
-    integer        width;
-    begin
-      greater = a & ~b;
-      equal   = ~(a ^ b);
-      for (width = 32; width >= 1; width = width / 2) begin
-        for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
-          greater[bit_index] = greater[2*bit_index+1] | (equal[2*bit_index+1] & greater[2*bit_index]);
-          equal[bit_index] = equal[2*bit_index+1] & equal[2*bit_index];
-        end
-      end
-      order = {greater[0], equal[0]};
-    end
-  endfunction
+  `include "isl_trg_order.vh"
+  `include "isl_trg_span.vh"
 
   // Order of two times, upper 16 bits over the lower 64
   function [1:0] time_order;
@@ -122,25 +103,6 @@ module isl_trg_chain (
     end
   endfunction
 
-  function diff_gt;
-    input [DW-1:0] diff;
-    input [31:0] limit;
-    reg [1:0] rank;
-    begin
-      rank    = order({32'd0, diff[47:16]}, {32'd0, limit});
-      diff_gt = diff[DW-1] || rank[1] || (rank[0] && (diff[15:0] != 16'd0));
-    end
-  endfunction
-
-  function diff_ge;
-    input [DW-1:0] diff;
-    input [31:0] limit;
-    reg [1:0] rank;
-    begin
-      rank    = order({32'd0, diff[47:16]}, {32'd0, limit});
-      diff_ge = diff[DW-1] || rank[1] || rank[0];
-    end
-  endfunction
 
   // Sum of two times with a carry in, by a parallel prefix. Synthesis left to
   // itself built ripple chains for the time sums here, which missed the period.
@@ -232,7 +194,7 @@ module isl_trg_chain (
         start_expire[k] = (prev_mode_reg == `ISL_TRG_MODE_WINDOW) &&
             diff_gt(prev_diff, prev_limit_reg);
         start_block[k] = (prev_mode_reg == `ISL_TRG_MODE_TIMER) &&
-            !diff_ge(prev_diff, prev_limit_reg);
+            !diff_ge(prev_diff[DW-1:16], prev_limit_reg);
       end else begin
         start_expire[k] = 1'b0;
         start_block[k]  = 1'b0;

@@ -19,27 +19,7 @@ module isl_trg_diff (
   localparam RW = `ISL_TRG_RAW_W;
   localparam N = `ISL_TRG_SLOTS;
 
-  // Magnitude order {greater, equal} as a tree of bit pairs. Written out so
-  // that the depth stays logarithmic however much slack synthesis assumes.
-  function [1:0] order;
-    input [31:0] a;
-    input [31:0] b;
-    reg     [31:0] greater;
-    reg     [31:0] equal;
-    integer        bit_index;
-    integer        width;
-    begin
-      greater = a & ~b;
-      equal   = ~(a ^ b);
-      for (width = 16; width >= 1; width = width / 2) begin
-        for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
-          greater[bit_index] = greater[2*bit_index+1] | (equal[2*bit_index+1] & greater[2*bit_index]);
-          equal[bit_index] = equal[2*bit_index+1] & equal[2*bit_index];
-        end
-      end
-      order = {greater[0], equal[0]};
-    end
-  endfunction
+  `include "isl_trg_order.vh"
 
   // Low 48 bits of later minus earlier with the borrow on top. The borrows
   // are formed by a parallel prefix, because synthesis left to itself built
@@ -87,7 +67,7 @@ module isl_trg_diff (
     reg        below;
     begin
       low       = difference(later[47:0], earlier[47:0]);
-      rank      = order(later[79:48], earlier[79:48]);
+      rank      = order({32'd0, later[79:48]}, {32'd0, earlier[79:48]});
       equal     = rank[0];
       above_one = later[79:48] == earlier[79:48] + 32'd1;
       below     = !rank[1] && !rank[0];

@@ -42,48 +42,8 @@ module isl_trg_match (
   integer k;
   integer s;
 
-  // Magnitude order {greater, equal} as a tree of bit pairs. Written out so
-  // that the depth stays logarithmic however much slack synthesis assumes.
-  function [1:0] order;
-    input [63:0] a;
-    input [63:0] b;
-    reg     [63:0] greater;
-    reg     [63:0] equal;
-    integer        bit_index;
-    integer        width;
-    begin
-      greater = a & ~b;
-      equal   = ~(a ^ b);
-      for (width = 32; width >= 1; width = width / 2) begin
-        for (bit_index = 0; bit_index < width; bit_index = bit_index + 1) begin
-          greater[bit_index] = greater[2*bit_index+1] | (equal[2*bit_index+1] & greater[2*bit_index]);
-          equal[bit_index] = equal[2*bit_index+1] & equal[2*bit_index];
-        end
-      end
-      order = {greater[0], equal[0]};
-    end
-  endfunction
-
-  // Difference beyond or at a whole-ns limit
-  function diff_gt;
-    input [DW-1:0] span;
-    input [31:0] bound;
-    reg [1:0] rank;
-    begin
-      rank    = order({32'd0, span[47:16]}, {32'd0, bound});
-      diff_gt = span[DW-1] || rank[1] || (rank[0] && (span[15:0] != 16'd0));
-    end
-  endfunction
-
-  function diff_ge;
-    input [DW-1:0] span;
-    input [31:0] bound;
-    reg [1:0] rank;
-    begin
-      rank    = order({32'd0, span[47:16]}, {32'd0, bound});
-      diff_ge = span[DW-1] || rank[1] || rank[0];
-    end
-  endfunction
+  `include "isl_trg_order.vh"
+  `include "isl_trg_span.vh"
 
   function stage_match;
     input [2:0] class_code;
@@ -191,7 +151,7 @@ module isl_trg_match (
           if (k > j) begin
             diff = in_diff[(j*N+k)*DW+:DW];
             expire[(j*N+k)*S+s] = (mode == `ISL_TRG_MODE_WINDOW) && diff_gt(diff, limit);
-            block[(j*N+k)*S+s] = (mode == `ISL_TRG_MODE_TIMER) && !diff_ge(diff, limit);
+            block[(j*N+k)*S+s] = (mode == `ISL_TRG_MODE_TIMER) && !diff_ge(diff[DW-1:16], limit);
           end
         end
         wm_expire[j*S+s] = (mode == `ISL_TRG_MODE_WINDOW) && diff_gt(in_wm_diff[j*DW+:DW], limit);

@@ -13,6 +13,8 @@ prep -top chain_fire
 [files]
 ../../../rtl/include/isl_defs.vh
 ../../../rtl/include/isl_trigger_seq.vh
+../../../rtl/include/isl_trg_order.vh
+../../../rtl/include/isl_trg_span.vh
 ../../../rtl/isl_trg_first.v
 ../../../rtl/isl_trg_segs.v
 ../../../rtl/isl_trg_chain.v
