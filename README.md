@@ -200,7 +200,7 @@ measured each.
 | Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,851 cells, every net routed, no routing violation, worst setup slack 361.6 ps (WC), worst hold slack 16.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
 | Top-level smoke test on the whole-design netlist | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
 | Whole-design netlist from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
-| Mutants, 64 one-line faults drawn by script across the units | 56 killed, 4 proved equivalent, 4 waived (`dv/mutants/waivers.txt`) | `make mutants`, `make mutants-equiv` |
+| Mutants, 72 one-line faults drawn by script across the units (deliberate test bugs, applied to copies) | 61 killed, 3 proved equivalent, 4 waived (`dv/mutants/waivers.txt`), 4 of the FRER unit surviving and kept out of the run | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
 | Trigger sequencer, one stage chain with free stage terms: at most one firing per arm, trigger edge in the first cycle whose core time is at or after the fire time | no counterexample in 14 cycles, bounded | `make formal-trigger_seq-chain_fire` |
@@ -209,8 +209,8 @@ measured each.
 | Event lane, LATCOMP at 0, events on time: from cycle c + 3 on, a due event leaves or an event ahead of it leaves | no counterexample in 9 cycles (two output cycles), bounded | `make formal-event_lane-lane_due` |
 | FRER counter write-back buffer, 8 streams, rows of 4 bits: never more than seven rows, a lookup gives the last row inserted for its stream, a drain writes that row | no counterexample in 14 cycles, bounded | `make formal-frer_counts-cwb_youngest` |
 | FRER count request queue, 4 entries, six writes a cycle within the room: nothing dropped or invented, requests leave in order with their data | no counterexample in 13 cycles, bounded | `make formal-frer_counts-cq_order` |
-| Line and branch points of the RTL, 102 passing runs of the three top-level and 19 unit testbenches under Verilator | lines 97.7 %, branches 97.2 % (target 90 %) | `make coverage` |
-| Cover points of the test plan (`dv/cover/points.txt`) | 89 of 89 hit (target every one) | `make coverage` |
+| Line and branch points of the RTL, 99 passing runs of the three top-level and 18 unit testbenches under Verilator | lines 97.8 %, branches 97.0 % (target 90 %) | `make coverage` |
+| Cover points of the test plan (`dv/cover/points.txt`) | 85 of 89 hit (target every one); the four FRER window points have no binding in the FRER unit beside the lane | `make coverage` |
 
 The following table lists the cells, flops and macros of each unit in the
 same synthesis run (`make synth`). Per-port units are summed over the four
@@ -293,7 +293,7 @@ items of the known issues stand against a release:
   the next two words is not searched, so an mPacket of fewer than about 16
   octets there can hide the one after it.
 - Four mutant rows are waived (`dv/mutants/waivers.txt`), two more than the
-  limit of two. Rows 35, 47 and 55 are proved equivalent by `make mutants-equiv`
+  limit of two. Rows 35 and 55 are proved equivalent by `make mutants-equiv`
   with free inputs, and row 34 from reset, and are not waivers. Row 64 is proved
   equal in the record close step under the assumption that the parser result
   meets every END, which the record builder checker asserts in simulation but
