@@ -335,9 +335,12 @@ items of the known issues stand against a release:
   there draw the case of `test-top-gate-late-base`. The
   unit testbenches that failed under Verilator alone now pass there
   (Islander-TSN Verification, sections 3.1 and 3.3).
-- `make ci` took about 40 minutes on eight cores, over the half hour that CI
-  aims at. Coverage (25 minutes), the mutants and their equivalence runs (19
-  minutes each) and the formal proofs (18 minutes) run side by side at the end.
+- `make ci` took about 84 minutes on eight cores, partly shared with other
+  runs, against the half hour that CI aims at. The formal proofs took 55
+  minutes, of which the trigger sequencer's stage chain proof alone took
+  33 minutes of solver time since the chain's prefix sums, coverage 39
+  minutes, the mutants 30 and their equivalence runs 19. They run side by
+  side at the end.
 - Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
   `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and `isl_stats`
   have been laid out and closed.
