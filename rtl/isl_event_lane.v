@@ -213,10 +213,10 @@ module isl_event_lane #(
     for (g = 0; g < S; g = g + 1) begin : g_src
       if (g == TIN) begin : g_tin
         wire [`ISL_EVC_W-1:0] narrow_head;
+        wire [`ISL_EVC_W-1:0] narrow_second;
 
         assign need_row[g] = 1'b0;
         assign arr_handle[g*HDW+:HDW] = {HDW{1'b0}};
-        wire [`ISL_EVC_W-1:0] narrow_second;
 
         isl_evl_fifo #(
             .WIDTH(`ISL_EVC_W)
@@ -258,10 +258,11 @@ module isl_event_lane #(
         // Analyzed frame end, section 20.2.1 of the specification
         wire [EW-1:0] ev = s_ev_data[g*EW+:EW];
         wire [`ISL_PH_W-1:0] ph = ev[`ISL_EV_PH];
-        wire unused_fields = &{1'b0, ev, ph};
+        wire [`ISL_CKEY_W-1:0] ckey = ph[`ISL_PH_CKEY];
+        wire unused_fields = &{1'b0, ev, ph, ckey};
 
         assign need_row[g] = ev[`ISL_EV_END] & ev[`ISL_EV_FRAME_END] & ph[`ISL_PH_HIT] &
-                             ph[`ISL_CKEY_RTAG] & (ev[`ISL_EV_CHECK] == `ISL_CHK_FCS);
+                             ckey[`ISL_CKEY_RTAG] & (ev[`ISL_EV_CHECK] == `ISL_CHK_FCS);
         assign arr_handle[g*HDW+:HDW] = ph[`ISL_PH_HANDLE];
 
         isl_evl_fifo #(
