@@ -89,6 +89,7 @@ module isl_gate_mirror #(
   wire                  commit_ok;
   wire [          32:0] cycle_sum;
   wire                  refuse_now;
+  wire [          15:0] refusals_seen;
   wire                  sw_admin_frozen;
 
   // Phase engine and tracker signals
@@ -129,6 +130,10 @@ module isl_gate_mirror #(
                            (cycle_reg != 32'd0) && (ext_reg < cycle_reg) && !cycle_sum[32];
   assign refuse_now      = (wr && (offset == `ISL_GM_COMMIT) && rb_wdata[0] && !commit_ok) ||
                            (wr && (offset == `ISL_GM_INTERVAL) && sw_admin_frozen);
+
+  // A refusal at the end of a commit lands in the cycle that BUSY falls. A
+  // STATUS read in that cycle shows it in REFUSALS as well as in REFUSED.
+  assign refusals_seen = refusals_reg + {15'd0, phase_refused && (refusals_reg != 16'hFFFF)};
 
   // Row accesses wait for their RAM slot; everything else acks at once
   reg           row_wait_reg;
@@ -240,7 +245,7 @@ module isl_gate_mirror #(
           `ISL_GM_CTRL: rdata_reg <= {31'd0, enable_reg};
           `ISL_GM_STATUS:
           rdata_reg <= {
-            refusals_reg,
+            refusals_seen,
             7'd0,
             late_reg,
             overrun_reg,

@@ -595,11 +595,13 @@ module isl_gate_phase (
             state_reg      <= `ISL_GM_SQ_ALU_HIGH;
           end
 
-          // Refused when the change leaves less than the lead after the commit
+          // The lead is measured to the limit, not to the change. In an extended
+          // last cycle the hold starts there, and mPackets annotated before the
+          // commit cannot be redone, so a hold inside the lead is refused.
           `ISL_GM_SQ_C_CHECK: begin
             c_lim_mono_reg <= alu_res_reg;
-            alu_low_reg    <= {1'b0, c_e_mono_reg[31:0]} + {1'b0, ~c_lead_reg[31:0]} + 33'd1;
-            alu_a_high_reg <= c_e_mono_reg[63:32];
+            alu_low_reg    <= {1'b0, alu_res_reg[31:0]} + {1'b0, ~c_lead_reg[31:0]} + 33'd1;
+            alu_a_high_reg <= alu_res_reg[63:32];
             alu_b_high_reg <= ~c_lead_reg[63:32];
             ret_reg        <= `ISL_GM_SQ_C_ARM;
             state_reg      <= `ISL_GM_SQ_ALU_HIGH;

@@ -53,6 +53,16 @@ module isl_gate_mirror_checker (
   endproperty
   a_swap_when_pending : assert property (p_swap_when_pending);
 
+  // An armed change leaves the lead between the commit and the first
+  // departure from the old list's cycles
+  property p_change_lead;
+    @(posedge clk) disable iff (!rst_n)
+      $rose(isl_gate_mirror.pend) |->
+        (isl_gate_mirror.chg_lim >= isl_gate_mirror.u_phase.c_now_reg + `ISL_GM_CHANGE_LEAD) &&
+        (isl_gate_mirror.chg_lim <= isl_gate_mirror.chg_e);
+  endproperty
+  a_change_lead : assert property (p_change_lead);
+
   // History records never go back in time
   reg [`ISL_NS_W-1:0] last_rec_reg;
   reg                 seen_reg;

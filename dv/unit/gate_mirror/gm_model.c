@@ -228,8 +228,10 @@ int gm_commit(int len, int64_t cycle, int64_t ext, int64_t base, int64_t change,
         lim = last >= (int64_t)cur->list.cycle ? sf + (int64_t)cur->list.cycle : e;
         fin = 1;
     }
+    /* The lead runs to the first departure from the old list's cycles: the
+       hold start of an extended last cycle, else the change */
     int64_t off = offset_at(now);
-    if (e - off < now + 16384) return 0;
+    if (lim - off < now + 16384) return 0;
     cur->armed_next = 1;
     cur->e = e;
     cur->sf = sf;

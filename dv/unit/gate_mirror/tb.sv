@@ -112,6 +112,9 @@ module tb;
   int fragments = 0;
   int own_mid[8];
   int class_frames[8];
+  int hold_frames = 0;
+  longint hold_from_ns = -1;
+  longint hold_to_ns = -1;
   int prev_class = -1;
 
   task automatic check(input bit cond, input string msg);
@@ -547,6 +550,7 @@ module tb;
         m_closed_in[c] = 0;
         m_guard_in[c] = 0;
       end
+      if ((e.t0 >>> 16) >= hold_from_ns && (e.t0 >>> 16) < hold_to_ns) hold_frames++;
       check(gw_gap == 8'(m_gap), $sformatf("frame %0d gw_gap %h, expected %h", e.fid, gw_gap, m_gap));
       if (m_gap != 0) gap_seen++;
       check(gw_kind == 4'(m_err << `ISL_GK_LIST_ERR) && gw_oct == 0,
@@ -812,6 +816,111 @@ module tb;
              swap_ns, commit_ns, build_write_cyc, long_end_cyc, long_pg[`ISL_PG_LEFT]);
   endtask
 
+  // =========================================================================
+  // Commits against the hold of an extended last cycle
+  // =========================================================================
+  // The running list has a 1,000 ns cycle and a 500 ns extension, and every
+  // change lies 450 ns past one of its cycle starts, so its last entry is
+  // held for 450 ns before the change. The COMMIT write is timed so that the
+  // hold starts a few ns either side of the lead after the sampled commit
+  // time, which the test reads back from the sequencer. The first commit
+  // measures the delay from the write to that sample.
+  localparam longint LATE_CYCLE = 1000;
+  localparam longint LATE_EXT = 500;
+  localparam longint LATE_HELD = 450;
+  longint late_base;
+  longint commit_delay_ns = 13;
+
+  task automatic late_commit(input longint margin, input longint tolerance, input bit expect_ok);
+    longint e_ptp;
+    longint hold_mono;
+    longint issue_ns;
+    longint sampled_ns;
+    longint seen_margin;
+    logic [31:0] st;
+    logic [31:0] st_before;
+    int ok;
+
+    // Change time past a cycle start of the running list
+    e_ptp = late_base + ((ptp_now() + 17500 - late_base) / LATE_CYCLE + 1) * LATE_CYCLE + LATE_HELD;
+    hold_mono = e_ptp - LATE_HELD - offset_now;
+    reg_write(`ISL_GM_LIST_LEN, 32'd2);
+    reg_write(`ISL_GM_CYCLE, 32'(LATE_CYCLE));
+    reg_write(`ISL_GM_EXTENSION, 32'd0);
+    reg_write(`ISL_GM_BASE_NS, 32'(e_ptp % SEC));
+    reg_write(`ISL_GM_BASE_SEC_LO, 32'(e_ptp / SEC));
+    reg_write(`ISL_GM_BASE_SEC_HI, 32'd0);
+    reg_write(`ISL_GM_CHANGE_NS, 32'(e_ptp % SEC));
+    reg_write(`ISL_GM_CHANGE_SEC_LO, 32'(e_ptp / SEC));
+    reg_write(`ISL_GM_CHANGE_SEC_HI, 32'd0);
+    reg_read(`ISL_GM_STATUS, st_before);
+
+    // COMMIT write timed against the hold start
+    while (now_ns() + commit_delay_ns + margin < hold_mono - `ISL_GM_CHANGE_LEAD) @(posedge clk);
+    issue_ns = now_ns();
+    chg_state = 2;
+    reg_write(`ISL_GM_COMMIT, 32'd1);
+    do reg_read(`ISL_GM_STATUS, st); while (st[`ISL_GM_ST_BUSY]);
+    sampled_ns = longint'(u_dut.u_phase.c_now_reg);
+    commit_delay_ns = sampled_ns - issue_ns;
+    seen_margin = hold_mono - sampled_ns - `ISL_GM_CHANGE_LEAD;
+    check(e_ptp - offset_now - sampled_ns >= `ISL_GM_CHANGE_LEAD,
+          "late commit: change itself inside the lead");
+    check(seen_margin >= margin - tolerance && seen_margin <= margin + tolerance,
+          $sformatf("late commit: hold %0d ns past the lead, aimed at %0d", seen_margin, margin));
+
+    // Outcome against the model at the sampled time
+    ok = (st[`ISL_GM_ST_PENDING] == 1'b1);
+    check(ok == expect_ok, $sformatf("late commit %0d ns past the lead accepted %0d, expected %0d",
+                                     seen_margin, ok, expect_ok));
+    check(gm_commit(2, LATE_CYCLE, 0, e_ptp, e_ptp, sampled_ns) == ok,
+          $sformatf("late commit %0d ns past the lead: model differs", seen_margin));
+    if (ok) begin
+      chg_open_from = cycle_count;
+      chg_state = 1;
+      hold_from_ns = hold_mono;
+      hold_to_ns = hold_mono + LATE_HELD;
+    end else begin
+      chg_state = 1;
+      check(st[`ISL_GM_ST_REFUSED], "late commit: REFUSED not set");
+      check(st[`ISL_GM_ST_REFUSALS] == st_before[`ISL_GM_ST_REFUSALS] + 16'd1,
+            $sformatf("late commit: REFUSALS %0d after %0d", st[`ISL_GM_ST_REFUSALS],
+                      st_before[`ISL_GM_ST_REFUSALS]));
+      reg_read(`ISL_GM_OPER_CYCLE, st);
+      check(st == 32'(LATE_CYCLE), "late commit: operational cycle changed");
+      reg_read(`ISL_GM_OPER_EXT, st);
+      check(st == 32'(LATE_EXT), "late commit: operational extension changed");
+    end
+    $display("RESULT late commit, hold %0d ns past the lead (change %0d ns past it): %s",
+             seen_margin, seen_margin + LATE_HELD, ok ? "accepted" : "refused");
+  endtask
+
+  task automatic scenario_late();
+    logic [31:0] st;
+    do begin
+      wait_ns(2000);
+      reg_read(`ISL_GM_STATUS, st);
+    end while (st[`ISL_GM_ST_PENDING] || st[`ISL_GM_ST_BUSY]);
+
+    // Running list with an extension above the held span
+    write_entry(0, 8'h0F, 600);
+    write_entry(1, 8'hF0, 400);
+    late_base = ptp_now() - 3333;
+    commit(2, LATE_CYCLE, LATE_EXT, late_base, ptp_now() + 20000, 1);
+    wait_change(1000);
+    wait_ns(5000);
+
+    // New list, then two refusals and an acceptance at the lead
+    write_entry(0, 8'h33, 500);
+    write_entry(1, 8'hCC, 500);
+    late_commit(-30, 20, 0);
+    late_commit(-2, 3, 0);
+    late_commit(4, 3, 1);
+    wait_change(2000);
+    check(hold_frames > 0, "no mPacket started in the held entry");
+    $display("RESULT mPackets started in the held entry %0d", hold_frames);
+  endtask
+
   initial begin
     gm_init();
     wire_units = 0;
@@ -877,6 +986,9 @@ module tb;
     commit(1024, 1024 * 80, 500, ptp_now() + 40000, ptp_now() + 40000, 1);
     do_step(2000, 50000);
     wait_ns(20000);
+
+    // Commits at the lead to the hold of an extended last cycle
+    scenario_late();
 
     // Close table read point at the swap hold
     scenario_hold();
