@@ -122,8 +122,8 @@ The following table lists the findings of the second review.
    * - R2-2
      - Gate state is unknown for microseconds after a step or list change
      - serious
-     - Phase, entry and time left are computed before the instant, and late requests are refused
-     - ``unit/gate_mirror`` (a step and a change inside a 1,024-entry cycle, refused when too close), ``unit/time_base`` (step lead), ``top/gate-change`` (a change time inside a frame on every port at once, a commit refused for its lead, every record's gate bits checked), ``top/gate-step`` (a backward step 500 ns before a change time and a forward step past it under line-rate traffic)
+     - Phase, entry and time left are computed before the instant, and late requests are refused. A commit is late when the old list leaves its normal cycles within the lead, which in an extended last cycle is the start of the hold and otherwise the change
+     - ``unit/gate_mirror`` (a step and a change inside a 1,024-entry cycle, refused when too close, and commits a few ns either side of the lead to the hold of an extended last cycle), ``unit/time_base`` (step lead), ``top/gate-change`` (a change time inside a frame on every port at once, a commit refused for its lead, every record's gate bits checked), ``top/gate-step`` (a backward step 500 ns before a change time and a forward step past it under line-rate traffic), ``top/gate-late-base`` (a hold that begins inside the lead, refused, the old list on every record), ``top/gate-late-accept`` (a hold that begins just after the lead, accepted, every record checked)
    * - R2-3
      - Padding an early-closed buffer to its end loses records at line rate
      - serious

@@ -3080,9 +3080,11 @@ start of the new list at or after ``T``:
 * otherwise ``E = B + N x C`` with the smallest ``N`` for which ``E`` is at or
   after ``T``.
 
-A commit is refused when ``E`` lies less than 16,384 ns after the core time of
-the commit, taken at the write and converted to PTP time with the offset then
-in use.
+A commit is refused when the departure ``F`` of the old list (16.3.2) lies
+less than 16,384 ns after the core time of the commit, taken at the write and
+converted to PTP time with the offset then in use. The lead is measured to
+``F`` rather than to ``E`` because mPackets annotated before the commit
+cannot be annotated again.
 
 16.3.2 Last cycle of the old list
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3098,6 +3100,10 @@ It starts at ``S = E - L`` and runs the entries of a normal cycle up to
 ``S + C0``. In an extended cycle the entry in effect at ``S + C0`` is held
 until ``E``. When no list is operational, the gates stay open until ``E``.
 
+The old list departs from its normal cycles at ``F = min(S + C0, E)``. That is
+``E - r`` for an extended cycle, where the hold starts, and ``E`` for a
+truncated or unchanged cycle or when no list is operational.
+
 16.3.3 Commit sequence
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3109,7 +3115,8 @@ at 1,024 entries, which the 16,384 ns lead covers. PENDING is set when the
 change is armed and clears at ``E``. A refused commit leaves the operational
 list and any armed change untouched.
 
-The following table gives the outcome where a commit meets other requests.
+The following table gives the outcome of a commit that comes too late or
+meets other requests.
 
 ==========================================  =======================================
 Condition at the COMMIT write               Outcome
@@ -3119,6 +3126,9 @@ a step pending in the time base             refused
 less than 4,096 ns after the last swap      refused, an mPacket whose first octet
                                             precedes the swap may still look up
                                             the old bank (16.5.1)
+``F`` less than 16,384 ns after the write   refused when the computation ends,
+                                            the old list stays operational
+                                            (16.3.1)
 a step hand-over starts during BUSY         commit abandoned and counted as refused
 ENABLE cleared during BUSY                  commit abandoned and counted as refused
 admin list write during BUSY or PENDING     refused, the list is not changed
@@ -3202,8 +3212,7 @@ are pending for ``t``:
   it contributes ``step_time`` to both;
 * a change is pending for ``t`` from the cycle PENDING is set until the next
   commit or stop, when ``t`` is before its change time in monotonic time;
-  it contributes ``E`` to ``Q`` and ``min(S + C0, E)`` to ``M`` (``E`` alone
-  when no list ran before).
+  it contributes ``E`` to ``Q`` and ``F`` (16.3.2) to ``M``.
 
 ``M`` and ``Q`` are the earliest contributions. With none, LEFT is ``d`` in
 whole ns, or 0xFFFFFFFF for never. With a contribution, LEFT is ``d`` when

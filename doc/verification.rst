@@ -509,7 +509,8 @@ hdr_parser            every header form from scapy cases, comparators at every
                       IP EtherTypes and PTP ports
 stream_id             hashes, fill order, refusal, moves, four ports at full rate
 gate_mirror           lists against a C model of the schedule on every entry, changes,
-                      steps, refusals, long windows, mixed classes, swap hold
+                      steps, refusals, long windows, mixed classes, swap hold,
+                      commits either side of the lead to an extended cycle's hold
 preempt_tracker       every decision kind, fragment-count wrap, gates during a
                       preemption, port reset between fragments
 event_builder         event times, kinds and payload, mid-frame decisions
