@@ -388,6 +388,7 @@
     gate_list_t list;
     bit accepted;
     int unsigned value;
+    int unsigned longest;
     real e_mono;
     longint change;
     gate_change_setup();
@@ -445,8 +446,13 @@
     gate_wait_swaps();
 
     // An extended last cycle: list E with an extension of 1,500 ns, then a
-    // change 1,000 ns into its cycle, which holds entry 1 from S + 2,000 to E
-    gate_fixed_all(gates_e, ivl_e, 0, 1500, gate_change_ahead(20000));
+    // change 1,000 ns into its cycle, which holds entry 1 from S + 2,000 to E.
+    // The random lists before it may hold their own last entry for up to a
+    // cycle before E, and the lead counts from that hold, so E is placed
+    // their longest cycle further ahead.
+    longest = 0;
+    for (int p = 0; p < PORTS; p++) if (lists[p].cycle > longest) longest = lists[p].cycle;
+    gate_fixed_all(gates_e, ivl_e, 0, 1500, gate_change_ahead(20000 + longest));
     gate_wait_swaps();
     gate_fixed_all(gates_a, ivl_a, 1000, 0, gate_change_ahead(20000));
     traffic_all(23000.0, 4'b1111);
