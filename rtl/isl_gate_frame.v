@@ -357,8 +357,16 @@ module isl_gate_frame (
   reg  [   2:0] closed_oct      [0:7];
   reg  [   7:0] open_last;
   reg  [   7:0] gap_now;
-  reg  [SW-1:0] ser_dist;
-  reg  [SW-1:0] span;
+  reg  [   7:0] gap_upto;
+  reg  [   7:0] gap_before;
+  reg  [SW-1:0] serial;
+  reg           after_prev;
+  reg           upto_sel;
+  reg           before_sel;
+  wire          first_on_sel;
+  wire          sel_ser_zero;
+  wire          upto_flat;
+  wire          before_flat;
   wire          sel_new;
   wire [SW-1:0] age_dist;
   wire          reload_here;
@@ -388,19 +396,34 @@ module isl_gate_frame (
   assign closed_in_next = closed_in_reg | closed_any;
   assign guard_in_next  = guard_in_reg | dec_guard;
 
-  // Closed at any instant since the previous mPacket's last octet
+  // Closed at any instant since the previous mPacket's last octet. A slot
+  // counts when its serial follows prev_ser_reg and reaches the selected
+  // record, or the one before it when the first octet falls on that record's
+  // time. The wrapping range is tested by compares rather than by distances
+  // from prev_ser_reg, to keep subtracts off the path into gw_gap_reg.
+  assign first_on_sel = (sel_time == p5_t_reg[TW-1:16]) && (p5_t_reg[15:0] == 16'h0000);
+  assign sel_ser_zero = (sel_ser == {SW{1'b0}});
+  assign upto_flat    = (sel_ser >= prev_ser_reg);
+  assign before_flat  = sel_ser_zero || (sel_ser > prev_ser_reg);
+
   always @* begin
-    span = sel_ser - prev_ser_reg;
-    if ((sel_time == p5_t_reg[TW-1:16]) && (p5_t_reg[15:0] == 16'h0000)) begin
-      span = span - 1'b1;
-    end
-    gap_now = ~prev_open_reg | aged_reg;
+    gap_upto   = 8'd0;
+    gap_before = 8'd0;
     for (i = 0; i < D; i = i + 1) begin
-      ser_dist = slot_ser[i*SW+:SW] - prev_ser_reg;
-      if (slot_valid[i] && (ser_dist != {SW{1'b0}}) && (ser_dist <= span)) begin
-        gap_now = gap_now | ~slot_gates[i*8+:8];
+      serial = slot_ser[i*SW+:SW];
+      after_prev = (serial > prev_ser_reg);
+      upto_sel   = upto_flat ? (after_prev && (serial <= sel_ser)) :
+                               (after_prev || (serial <= sel_ser));
+      before_sel = before_flat ? (after_prev && (sel_ser_zero || (serial < sel_ser))) :
+                                 (after_prev || (serial < sel_ser));
+      if (slot_valid[i] && upto_sel) begin
+        gap_upto = gap_upto | ~slot_gates[i*8+:8];
+      end
+      if (slot_valid[i] && before_sel) begin
+        gap_before = gap_before | ~slot_gates[i*8+:8];
       end
     end
+    gap_now = ~prev_open_reg | aged_reg | (first_on_sel ? gap_before : gap_upto);
   end
 
   always @(posedge clk) begin
