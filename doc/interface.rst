@@ -3113,7 +3113,9 @@ for 1,024 entries), reduces the times by bit-serial remainders (65 cycles
 each, two of them) and checks the lead. BUSY is set throughout, 3,269 cycles
 at 1,024 entries, which the 16,384 ns lead covers. PENDING is set when the
 change is armed and clears at ``E``. A refused commit leaves the operational
-list and any armed change untouched.
+list and any armed change untouched. A STATUS read in the cycle that BUSY
+clears already shows the outcome, PENDING for an armed change or REFUSED with
+REFUSALS counted for a refusal.
 
 The following table gives the outcome of a commit that comes too late or
 meets other requests.
@@ -3126,8 +3128,7 @@ a step pending in the time base             refused
 less than 4,096 ns after the last swap      refused, an mPacket whose first octet
                                             precedes the swap may still look up
                                             the old bank (16.5.1)
-``F`` less than 16,384 ns after the write   refused when the computation ends,
-                                            the old list stays operational
+``F`` less than 16,384 ns after the write   refused when the computation ends
                                             (16.3.1)
 a step hand-over starts during BUSY         commit abandoned and counted as refused
 ENABLE cleared during BUSY                  commit abandoned and counted as refused
