@@ -24,7 +24,9 @@ module isl_rx_delineate (
     output wire [            3:0] m_position,
     output wire [`ISL_LINE_W-1:0] m_line_kind,
     output wire [           23:0] m_line_data,
-    output wire                   late_start
+    output wire                   late_start,
+    output wire                   late_waited,
+    output wire                   late_save
 );
 
   // -------------------------------------------------------------------------
@@ -82,6 +84,16 @@ module isl_rx_delineate (
   reg     [  `ISL_RXD_W-1:0] older_data_reg;
   reg     [  `ISL_RXC_W-1:0] older_ctrl_reg;
   reg     [             2:0] late_lane_reg;
+  reg                        ended_reg;
+  reg                        ended_next;
+  reg                        waited_reg;
+  reg                        waited_next;
+  reg                        wait_valid_reg;
+  reg                        wait_valid_next;
+  reg                        wait_take;
+  reg     [  `ISL_RXD_W-1:0] wait_data_reg;
+  reg     [  `ISL_RXC_W-2:0] wait_ctrl_reg;
+  reg     [             2:0] wait_lane_reg;
 
   reg                        item_valid_reg;
   reg                        item_valid_next;
@@ -158,7 +170,8 @@ module isl_rx_delineate (
 
   // A /S/ at or after an end in the older word is not searched in the next
   // cycle, so it is delivered in the next two cycles without data, its header
-  // taken from a copy of that word.
+  // taken from a copy of that word. Those two cycles still search their words,
+  // and a /S/ found there waits and is delivered without data right after.
   wire [`ISL_LANES-1:0] late_starts = prev_start & lanes_from({1'b0, end_position[2:0]});
   wire late_found = !end_position[3] && (|late_starts);
   wire [LANE_POS_W-1:0] late_lane = first_lane(late_starts);
@@ -169,7 +182,11 @@ module isl_rx_delineate (
   // -------------------------------------------------------------------------
   // Idle word: start search and line events
   // -------------------------------------------------------------------------
-  wire [`ISL_LANES-1:0] free_lanes = lanes_from(free_reg);
+  // A start received without data masks its own header lanes in the word
+  // after its /S/ word. Every other search starts at the free position.
+  wire late_own = (state_reg == STATE_LATE_START) && !waited_reg;
+  wire [LANE_POS_W-1:0] search_from = late_own ? {1'b0, late_lane_reg} : free_reg;
+  wire [`ISL_LANES-1:0] free_lanes = lanes_from(search_from);
   wire [`ISL_LANES-1:0] start_free = prev_start & free_lanes;
   wire [`ISL_LANES-1:0] term_free = prev_term & free_lanes;
   wire [LANE_POS_W-1:0] start_lane = first_lane(start_free);
@@ -224,6 +241,10 @@ module isl_rx_delineate (
     run_valid_next       = 1'b0;
     run_kind_next        = run_kind_reg;
     run_data_next        = run_data_reg;
+    ended_next           = ended_reg;
+    waited_next          = 1'b0;
+    wait_valid_next      = wait_valid_reg;
+    wait_take            = 1'b0;
 
     item_valid_next      = 1'b0;
     item_type_next       = `ISL_RXI_DATA;
@@ -252,6 +273,7 @@ module isl_rx_delineate (
           state_next           = STATE_IDLE;
           if (late_found) begin
             state_next = STATE_LATE_START;
+            ended_next = 1'b0;
           end else if (cut) begin
             // A giant cut in the older word is followed by lanes that the
             // next cycle no longer sees, so a /T/ or /S/ there ends the discard.
@@ -276,9 +298,23 @@ module isl_rx_delineate (
         item_data_next       = late_window_data[{1'b0, late_lane_reg, 3'b000}+:`ISL_RXD_W];
         item_code_lanes_next = {late_window_ctrl[{1'b0, late_lane_reg}+1+:`ISL_RXC_W-1], 1'b0};
         item_position_next   = {1'b1, late_lane_reg};
-        state_next           = STATE_LATE_END;
-        count_next           = {`ISL_LEN_W{1'b0}};
-        sticky_next          = 1'b1;
+        if (waited_reg) begin
+          item_data_next       = wait_data_reg;
+          item_code_lanes_next = {wait_ctrl_reg, 1'b0};
+          item_position_next   = {1'b1, wait_lane_reg};
+        end
+        state_next      = STATE_LATE_END;
+        count_next      = {`ISL_LEN_W{1'b0}};
+        sticky_next     = 1'b1;
+        wait_valid_next = 1'b0;
+        if (start_found) begin
+          wait_take       = 1'b1;
+          wait_valid_next = 1'b1;
+          ended_next      = 1'b0;
+          free_next       = start_lane;
+        end else if (|term_free) begin
+          ended_next = 1'b1;
+        end
       end
 
       STATE_LATE_END: begin
@@ -288,7 +324,22 @@ module isl_rx_delineate (
         item_code_err_next   = 1'b1;
         item_code_lanes_next = {`ISL_RXC_W{1'b0}};
         item_len_next        = {`ISL_LEN_W{1'b0}};
-        state_next           = STATE_DISCARD;
+        state_next           = ended_reg ? STATE_IDLE : STATE_DISCARD;
+        // Only one start can wait. A second one, which needs the waiting
+        // mPacket to be under 16 octets, is discarded with the data.
+        if (start_found && !wait_valid_reg) begin
+          wait_take       = 1'b1;
+          wait_valid_next = 1'b1;
+          ended_next      = 1'b0;
+          free_next       = start_lane;
+        end else if (|term_free) begin
+          ended_next = 1'b1;
+          state_next = STATE_IDLE;
+        end
+        if (wait_valid_next) begin
+          state_next  = STATE_LATE_START;
+          waited_next = 1'b1;
+        end
       end
 
       default: begin
@@ -332,6 +383,9 @@ module isl_rx_delineate (
       run_data_reg   <= {OS_DATA_W{1'b0}};
       item_valid_reg <= 1'b0;
       item_type_reg  <= `ISL_RXI_DATA;
+      ended_reg      <= 1'b0;
+      waited_reg     <= 1'b0;
+      wait_valid_reg <= 1'b0;
     end else begin
       state_reg      <= state_next;
       shift_reg      <= shift_next;
@@ -343,6 +397,9 @@ module isl_rx_delineate (
       run_data_reg   <= run_data_next;
       item_valid_reg <= item_valid_next;
       item_type_reg  <= item_type_next;
+      ended_reg      <= ended_next;
+      waited_reg     <= waited_next;
+      wait_valid_reg <= wait_valid_next;
     end
   end
 
@@ -350,6 +407,14 @@ module isl_rx_delineate (
     older_data_reg <= prev_data;
     older_ctrl_reg <= prev_ctrl;
     late_lane_reg  <= late_lane[2:0];
+  end
+
+  always @(posedge clk) begin
+    if (wait_take) begin
+      wait_data_reg <= header_data;
+      wait_ctrl_reg <= header_ctrl_lanes;
+      wait_lane_reg <= start_lane[2:0];
+    end
   end
 
   always @(posedge clk) begin
@@ -376,5 +441,7 @@ module isl_rx_delineate (
   assign m_line_kind  = item_line_kind_reg;
   assign m_line_data  = item_line_data_reg;
   assign late_start   = (state_reg == STATE_LATE_START);
+  assign late_waited  = waited_reg;
+  assign late_save    = wait_take;
 
 endmodule

@@ -141,6 +141,8 @@ module isl_rx_port (
   wire [`ISL_LINE_W-1:0] item_line_kind;
   wire [  OS_DATA_W-1:0] item_line_data;
   wire                   item_late_start;
+  wire                   item_late_waited;
+  wire                   item_late_save;
 
   isl_rx_delineate u_delineate (
       .clk         (clk),
@@ -161,7 +163,9 @@ module isl_rx_port (
       .m_position  (item_position),
       .m_line_kind (item_line_kind),
       .m_line_data (item_line_data),
-      .late_start  (item_late_start)
+      .late_start  (item_late_start),
+      .late_waited (item_late_waited),
+      .late_save   (item_late_save)
   );
 
   reg [HALF_W-1:0] item_high_reg;
@@ -170,9 +174,33 @@ module isl_rx_port (
   reg [HALF_W-1:0] item_low_reg;
   reg              item_locked_reg;
 
-  // A start delivered a cycle late keeps the time of its own word.
+  reg [HALF_W-1:0] saved_high_reg;
+  reg [HALF_W-1:0] saved_high_dec_reg;
+  reg [HALF_W-1:0] saved_high_inc_reg;
+  reg [HALF_W-1:0] saved_low_reg;
+  reg              saved_locked_reg;
+
+  // A start that waits for its turn keeps the time of its own word
   always @(posedge clk) begin
-    if (!item_late_start) begin
+    if (item_late_save) begin
+      saved_high_reg     <= prev_high_reg;
+      saved_high_dec_reg <= prev_high_dec_reg;
+      saved_high_inc_reg <= prev_high_inc_reg;
+      saved_low_reg      <= prev_low_reg;
+      saved_locked_reg   <= prev_locked_reg;
+    end
+  end
+
+  // A start delivered a cycle late keeps the time of its own word, and a
+  // start that waited takes the saved one.
+  always @(posedge clk) begin
+    if (item_late_start && item_late_waited) begin
+      item_high_reg     <= saved_high_reg;
+      item_high_dec_reg <= saved_high_dec_reg;
+      item_high_inc_reg <= saved_high_inc_reg;
+      item_low_reg      <= saved_low_reg;
+      item_locked_reg   <= saved_locked_reg;
+    end else if (!item_late_start) begin
       item_high_reg     <= prev_high_reg;
       item_high_dec_reg <= prev_high_dec_reg;
       item_high_inc_reg <= prev_high_inc_reg;

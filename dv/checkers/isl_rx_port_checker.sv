@@ -17,12 +17,15 @@ module isl_rx_port_checker (
     input wire [           2:0] state,
     input wire [`ISL_LEN_W-1:0] count,
     input wire [`ISL_LEN_W-1:0] max_len,
+    input wire                  wait_valid,
+    input wire                  waited,
     input wire                  cfg_valid
 );
 
   localparam [1:0] ITEM_HDR = 2'd0;
   localparam [1:0] ITEM_DATA = 2'd1;
   localparam [1:0] ITEM_END = 2'd2;
+  localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_DISCARD = 3'd2;
   localparam [2:0] STATE_LATE_START = 3'd3;
   localparam [2:0] STATE_LATE_END = 3'd4;
@@ -102,11 +105,28 @@ module isl_rx_port_checker (
   assert property (@(posedge clk) disable iff (!rst_n) state <= STATE_LATE_END)
   else $error("delineation in an unused state");
 
-  // a start received without data: header, empty end, then discard
+  // a start received without data: header, empty end, then the next one or
+  // the search
   a_late_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == STATE_LATE_START |=> state == STATE_LATE_END ##1 state == STATE_DISCARD)
-  else $error("late start not followed by its end and a discard");
+      state == STATE_LATE_START |=> state == STATE_LATE_END)
+  else $error("late start not followed by its end");
+
+  a_late_after :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == STATE_LATE_END |=> (state == STATE_LATE_START || state == STATE_DISCARD ||
+                                   state == STATE_IDLE))
+  else $error("late end not followed by a late start, a discard or idle");
+
+  a_wait_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == STATE_LATE_END && wait_valid |=> state == STATE_LATE_START && waited)
+  else $error("waiting start not handed over right after the one before it");
+
+  a_wait_only_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_valid |-> (state == STATE_LATE_START || state == STATE_LATE_END))
+  else $error("start waiting outside a late delivery");
 
   a_late_items :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,6 +153,13 @@ module isl_rx_port_checker (
   c_line_written :
   cover property (@(posedge clk) disable iff (!rst_n) write_line);
 
+  c_wait_first :
+  cover property (@(posedge clk) disable iff (!rst_n) state == STATE_LATE_START && !waited ##1 wait_valid);
+
+  c_wait_second :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state == STATE_LATE_START && !waited ##1 !wait_valid ##1 wait_valid);
+
   c_cut_by_close :
   cover property (@(posedge clk) disable iff (!rst_n) write_data && !last ##1 !fifo_open);
 
@@ -151,5 +178,7 @@ bind isl_rx_port isl_rx_port_checker u_checker (
     .state     (u_delineate.state_reg),
     .count     (u_delineate.count_reg),
     .max_len   (active_max_len_reg),
+    .wait_valid(u_delineate.wait_valid_reg),
+    .waited    (u_delineate.waited_reg),
     .cfg_valid (cfg_valid)
 );

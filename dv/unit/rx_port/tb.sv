@@ -282,6 +282,9 @@ module tb;
   int                  stat_lane              [8];
   int                  stat_line_kind         [4];
   int                  stat_late_start = 0;
+  int                  stat_waited = 0;
+  int                  stat_waited_word   [2];
+  int                  stat_second = 0;
   int                  stat_idle_end = 0;
 
   function automatic void model_reset();
@@ -583,7 +586,6 @@ module tb;
   localparam MODE_DATA = 2;
   localparam MODE_DISCARD = 3;
   localparam MODE_LATE_HEADER = 4;
-  localparam MODE_SKIP = 5;
 
   int mode;
 
@@ -593,9 +595,14 @@ module tb;
     return 1'b0;
   endfunction
 
+  // A start received without data is handed over in two cycles, its turn and
+  // the one after. The words of those cycles are still searched, and a /S/
+  // found in them waits for the next turn. Only one start can wait.
   function automatic void model_segment(int first_cycle, int words, bit ends_in_reset);
     int blocked_word = -1;
     int late_word = -1;
+    int busy_until = -1;
+    int last_turn = -1;
     mode = MODE_BETWEEN;
     adopted_at_start.delete();
     for (int w = 0; w < words; w++) begin
@@ -615,10 +622,8 @@ module tb;
         m_pending = sched_cfg_word[w];
         m_pending_tag = w;
       end
-      // After a start received without data the search resumes three words on.
-      if (mode == MODE_SKIP && w >= late_word + 3) mode = MODE_DISCARD;
-
-      if (mode == MODE_BETWEEN && !has_start) model_line(w, word_time, d, c, cut_near);
+      if (mode == MODE_BETWEEN && !has_start && w > busy_until)
+        model_line(w, word_time, d, c, cut_near);
       else m_run_valid = 1'b0;
 
       for (int lane = 0; lane < 8; lane++) begin
@@ -633,8 +638,8 @@ module tb;
             if (cur.header_count == 7) begin
               cur.code_err = 1'b1;
               model_finish(1'b1, 1'b0, closed_near(late_word - 2, w + 10, words, ends_in_reset),
-                           late_word + 2);
-              mode = MODE_SKIP;
+                           last_turn + 1);
+              mode = MODE_DISCARD;
             end
           end
           MODE_HEADER: begin
@@ -670,9 +675,22 @@ module tb;
         endcase
         // A start is taken in the same lane that ended the previous state.
         if (is_start && (mode == MODE_BETWEEN || mode == MODE_DISCARD)) begin
-          if (blocked_word == w) begin
+          if (w <= busy_until && last_turn > w) begin
+            // A second start while one waits is discarded with the data
+            stat_second++;
+          end else if (w <= busy_until) begin
+            stat_waited++;
+            stat_waited_word[w-busy_until+1]++;
+            late_word  = w;
+            last_turn  = busy_until + 1;
+            busy_until = last_turn + 1;
+            model_start(w, lane, word_time, sched_unlocked.exists(w + 1), cut_near, last_turn - w);
+            mode = MODE_LATE_HEADER;
+          end else if (blocked_word == w) begin
             stat_late_start++;
-            late_word = w;
+            late_word  = w;
+            last_turn  = w + 1;
+            busy_until = w + 2;
             model_start(w, lane, word_time, sched_unlocked.exists(w + 1), cut_near, 1);
             mode = MODE_LATE_HEADER;
           end else begin
@@ -911,8 +929,8 @@ module tb;
 
   // A receive clock that stops inside an mPacket comes back with idles, or
   // with the next /S/ at once, for every pair of start and cut lanes. A /S/
-  // that the same-word rule refuses is received without data, and a /S/
-  // within three words after it is not searched.
+  // that the same-word rule refuses is received without data, and so is a
+  // /S/ in either of the two words after it.
   task automatic test_cut();
     bit [7:0] h[7];
     bit [7:0] q[$];
@@ -940,6 +958,66 @@ module tb;
           express(64, $urandom_range(0, 7));
           to_word();
           idles(8);
+        end
+      end
+    end
+    run();
+  endtask
+
+  // A /S/ refused by the same-word rule starts B, received without data. A
+  // short B lets the next /S/ fall in either of the two words after B's /S/
+  // word, on every lane that the header leaves free, with and without a /T/
+  // ending B. That mPacket is received without data as well, and the one
+  // after it normally. In the last rounds a second /S/ follows in the same
+  // pair of words and is discarded.
+  task automatic put_until(int position);
+    while (syms.size() < position) put(1'b1, `ISL_CC_IDLE);
+  endtask
+
+  task automatic test_hidden_start();
+    bit [7:0] h[7];
+    bit [7:0] q[$];
+    header(0, 0, 0, h);
+    for (int s = 0; s < 8; s++) begin
+      for (int t = s; t < 8; t++) begin
+        for (int offset = 1; offset <= 2; offset++) begin
+          for (int round = 0; round < 3; round++) begin
+            int length = 70;
+            int b_start;
+            int target;
+            int lowest;
+            to_lane(s);
+            while (((syms.size() + 8 + length) % 8) != t) length++;
+            payload(q, length);
+            mpacket(h, q, 1'b0);
+
+            // B, ended by a /T/ or by the next /S/ right after its header
+            b_start = syms.size();
+            lowest  = (offset == 1) ? t : 0;
+            target  = 8 * (b_start / 8 + offset) + $urandom_range(lowest, 7);
+            if (target == b_start + 8) begin
+              payload(q, 0);
+              mpacket(h, q, 1'b0);
+            end else begin
+              payload(q, $urandom_range(0, target - b_start - 9));
+              mpacket(h, q);
+              put_until(target);
+            end
+
+            if (round < 2) begin
+              express($urandom_range(60, 120));
+            end else begin
+              // Headers only, so the second /S/ lands in the same pair
+              payload(q, 0);
+              mpacket(h, q, 1'b0);
+              express($urandom_range(60, 120));
+            end
+            to_word();
+            idles(8);
+            express(64, $urandom_range(0, 7));
+            to_word();
+            idles(8);
+          end
         end
       end
     end
@@ -1532,6 +1610,7 @@ module tb;
     test_back_to_back();
     test_same_word();
     test_cut();
+    test_hidden_start();
     test_code_table(CODES_STD);
     for (int i = 0; i < 15; i++) shuffled[8*i+:8] = 8'h20 + 8'(i * 11);
     shuffled[127:120] = 8'h00;
@@ -1562,6 +1641,8 @@ module tb;
              stat_break, stat_bad_pre);
     $display("INFO starts received without data %0d, mPackets ended by an idle %0d",
              stat_late_start, stat_idle_end);
+    $display("INFO starts that waited %0d (first delivery word %0d, second %0d), second starts discarded %0d",
+             stat_waited, stat_waited_word[0], stat_waited_word[1], stat_second);
     $display("INFO lanes %0d %0d %0d %0d %0d %0d %0d %0d  line kinds %0d %0d %0d %0d",
              stat_lane[0], stat_lane[1], stat_lane[2], stat_lane[3], stat_lane[4], stat_lane[5],
              stat_lane[6], stat_lane[7], stat_line_kind[0], stat_line_kind[1], stat_line_kind[2],
@@ -1569,6 +1650,8 @@ module tb;
     $display("INFO entries with a code error among their own octets %0d, STARTs with one in the header %0d",
              stat_wcode, stat_header_code);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    if (stat_waited_word[0] < 50 || stat_waited_word[1] < 50 || stat_second < 10)
+      $fatal(1, "too few starts found while a start without data was handed over");
     if (stat_wcode < 50 || stat_header_code < 10)
       $fatal(1, "too few per-entry code errors (%0d) or header code errors (%0d)", stat_wcode,
              stat_header_code);
