@@ -26,7 +26,9 @@ module isl_rx_delineate (
     output wire [           23:0] m_line_data,
     output wire                   late_start,
     output wire                   late_waited,
-    output wire                   late_save
+    output wire                   late_save,
+    output wire                   late_line,
+    output wire                   late_owe
 );
 
   // -------------------------------------------------------------------------
@@ -38,9 +40,11 @@ module isl_rx_delineate (
   localparam [STATE_W-1:0] STATE_DISCARD = 3'd2;
   localparam [STATE_W-1:0] STATE_LATE_START = 3'd3;
   localparam [STATE_W-1:0] STATE_LATE_END = 3'd4;
+  localparam [STATE_W-1:0] STATE_LATE_LINE = 3'd5;
 
   localparam LANE_POS_W = 4;
   localparam OS_DATA_W = 24;
+  localparam [OS_DATA_W-1:0] OWED_MAX = {OS_DATA_W{1'b1}};
   localparam [OS_DATA_W-1:0] OS_LOCAL_FAULT = 24'h010000;
   localparam [OS_DATA_W-1:0] OS_REMOTE_FAULT = 24'h020000;
 
@@ -94,6 +98,10 @@ module isl_rx_delineate (
   reg     [  `ISL_RXD_W-1:0] wait_data_reg;
   reg     [  `ISL_RXC_W-2:0] wait_ctrl_reg;
   reg     [             2:0] wait_lane_reg;
+  reg     [   OS_DATA_W-1:0] owed_count_reg;
+  reg     [   OS_DATA_W-1:0] owed_count_next;
+  reg     [             2:0] owed_lane_reg;
+  reg                        owe_take;
 
   reg                        item_valid_reg;
   reg                        item_valid_next;
@@ -245,6 +253,8 @@ module isl_rx_delineate (
     waited_next          = 1'b0;
     wait_valid_next      = wait_valid_reg;
     wait_take            = 1'b0;
+    owed_count_next      = owed_count_reg;
+    owe_take             = 1'b0;
 
     item_valid_next      = 1'b0;
     item_type_next       = `ISL_RXI_DATA;
@@ -326,19 +336,49 @@ module isl_rx_delineate (
         item_len_next        = {`ISL_LEN_W{1'b0}};
         state_next           = ended_reg ? STATE_IDLE : STATE_DISCARD;
         // Only one start can wait. A second one, which needs the waiting
-        // mPacket to be under 16 octets, is discarded with the data.
+        // mPacket to be under 16 octets, is discarded with the data and
+        // counted in an error line event after the last delivery.
         if (start_found && !wait_valid_reg) begin
           wait_take       = 1'b1;
           wait_valid_next = 1'b1;
           ended_next      = 1'b0;
           free_next       = start_lane;
-        end else if (|term_free) begin
-          ended_next = 1'b1;
-          state_next = STATE_IDLE;
+        end else begin
+          if (start_found) begin
+            owe_take        = (owed_count_reg == {OS_DATA_W{1'b0}});
+            owed_count_next = (owed_count_reg == OWED_MAX) ? OWED_MAX : owed_count_reg + 1'b1;
+          end
+          if (|term_free) begin
+            ended_next = 1'b1;
+            state_next = STATE_IDLE;
+          end
         end
         if (wait_valid_next) begin
           state_next  = STATE_LATE_START;
           waited_next = 1'b1;
+        end else if (owed_count_reg != {OS_DATA_W{1'b0}}) begin
+          state_next = STATE_LATE_LINE;
+        end
+      end
+
+      STATE_LATE_LINE: begin
+        item_valid_next     = 1'b1;
+        item_type_next      = `ISL_RXI_LINE;
+        item_position_next  = {1'b0, owed_lane_reg};
+        item_line_kind_next = `ISL_LINE_ERROR;
+        item_line_data_next = owed_count_reg;
+        owed_count_next     = {OS_DATA_W{1'b0}};
+        state_next          = ended_reg ? STATE_IDLE : STATE_DISCARD;
+        if (start_found) begin
+          wait_take       = 1'b1;
+          wait_valid_next = 1'b1;
+          ended_next      = 1'b0;
+          free_next       = start_lane;
+          state_next      = STATE_LATE_START;
+          waited_next     = 1'b1;
+        end else if (|term_free) begin
+          ended_next = 1'b1;
+          state_next = STATE_IDLE;
         end
       end
 
@@ -386,6 +426,7 @@ module isl_rx_delineate (
       ended_reg      <= 1'b0;
       waited_reg     <= 1'b0;
       wait_valid_reg <= 1'b0;
+      owed_count_reg <= {OS_DATA_W{1'b0}};
     end else begin
       state_reg      <= state_next;
       shift_reg      <= shift_next;
@@ -400,6 +441,7 @@ module isl_rx_delineate (
       ended_reg      <= ended_next;
       waited_reg     <= waited_next;
       wait_valid_reg <= wait_valid_next;
+      owed_count_reg <= owed_count_next;
     end
   end
 
@@ -414,6 +456,9 @@ module isl_rx_delineate (
       wait_data_reg <= header_data;
       wait_ctrl_reg <= header_ctrl_lanes;
       wait_lane_reg <= start_lane[2:0];
+    end
+    if (owe_take) begin
+      owed_lane_reg <= start_lane[2:0];
     end
   end
 
@@ -443,5 +488,7 @@ module isl_rx_delineate (
   assign late_start   = (state_reg == STATE_LATE_START);
   assign late_waited  = waited_reg;
   assign late_save    = wait_take;
+  assign late_line    = (state_reg == STATE_LATE_LINE);
+  assign late_owe     = owe_take;
 
 endmodule

@@ -143,6 +143,8 @@ module isl_rx_port (
   wire                   item_late_start;
   wire                   item_late_waited;
   wire                   item_late_save;
+  wire                   item_late_line;
+  wire                   item_late_owe;
 
   isl_rx_delineate u_delineate (
       .clk         (clk),
@@ -165,7 +167,9 @@ module isl_rx_port (
       .m_line_data (item_line_data),
       .late_start  (item_late_start),
       .late_waited (item_late_waited),
-      .late_save   (item_late_save)
+      .late_save   (item_late_save),
+      .late_line   (item_late_line),
+      .late_owe    (item_late_owe)
   );
 
   reg [HALF_W-1:0] item_high_reg;
@@ -191,10 +195,33 @@ module isl_rx_port (
     end
   end
 
-  // A start delivered a cycle late keeps the time of its own word, and a
-  // start that waited takes the saved one.
+  reg [HALF_W-1:0] owed_high_reg;
+  reg [HALF_W-1:0] owed_high_dec_reg;
+  reg [HALF_W-1:0] owed_high_inc_reg;
+  reg [HALF_W-1:0] owed_low_reg;
+  reg              owed_locked_reg;
+
+  // Word time of the first discarded start
   always @(posedge clk) begin
-    if (item_late_start && item_late_waited) begin
+    if (item_late_owe) begin
+      owed_high_reg     <= prev_high_reg;
+      owed_high_dec_reg <= prev_high_dec_reg;
+      owed_high_inc_reg <= prev_high_inc_reg;
+      owed_low_reg      <= prev_low_reg;
+      owed_locked_reg   <= prev_locked_reg;
+    end
+  end
+
+  // A start delivered a cycle late keeps the time of its own word, and a
+  // start that waited or the event of discarded starts takes its saved one.
+  always @(posedge clk) begin
+    if (item_late_line) begin
+      item_high_reg     <= owed_high_reg;
+      item_high_dec_reg <= owed_high_dec_reg;
+      item_high_inc_reg <= owed_high_inc_reg;
+      item_low_reg      <= owed_low_reg;
+      item_locked_reg   <= owed_locked_reg;
+    end else if (item_late_start && item_late_waited) begin
       item_high_reg     <= saved_high_reg;
       item_high_dec_reg <= saved_high_dec_reg;
       item_high_inc_reg <= saved_high_inc_reg;

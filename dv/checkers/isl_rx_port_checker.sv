@@ -25,10 +25,12 @@ module isl_rx_port_checker (
   localparam [1:0] ITEM_HDR = 2'd0;
   localparam [1:0] ITEM_DATA = 2'd1;
   localparam [1:0] ITEM_END = 2'd2;
+  localparam [1:0] ITEM_LINE = 2'd3;
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_DISCARD = 3'd2;
   localparam [2:0] STATE_LATE_START = 3'd3;
   localparam [2:0] STATE_LATE_END = 3'd4;
+  localparam [2:0] STATE_LATE_LINE = 3'd5;
 
   wire [           1:0] entry_type = m_entry[`ISL_RXE_TYPE];
   wire [           3:0] nbytes = m_entry[`ISL_RXD_NBYTES];
@@ -102,7 +104,7 @@ module isl_rx_port_checker (
   // Internal item stream
   // -------------------------------------------------------------------------
   a_state_known :
-  assert property (@(posedge clk) disable iff (!rst_n) state <= STATE_LATE_END)
+  assert property (@(posedge clk) disable iff (!rst_n) state <= STATE_LATE_LINE)
   else $error("delineation in an unused state");
 
   // a start received without data: header, empty end, then the next one or
@@ -114,9 +116,20 @@ module isl_rx_port_checker (
 
   a_late_after :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == STATE_LATE_END |=> (state == STATE_LATE_START || state == STATE_DISCARD ||
-                                   state == STATE_IDLE))
-  else $error("late end not followed by a late start, a discard or idle");
+      (state == STATE_LATE_END || state == STATE_LATE_LINE) |=>
+      (state == STATE_LATE_START || state == STATE_LATE_LINE || state == STATE_DISCARD ||
+       state == STATE_IDLE))
+  else $error("late end not followed by a late start, the event of discarded starts, a discard or idle");
+
+  a_line_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == STATE_LATE_LINE |-> !wait_valid ##1 state != STATE_LATE_LINE)
+  else $error("event of discarded starts with a start waiting or twice in a row");
+
+  a_line_item :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == STATE_LATE_LINE |=> item_valid && item_type == ITEM_LINE)
+  else $error("event of discarded starts without its line item");
 
   a_wait_served :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -159,6 +172,9 @@ module isl_rx_port_checker (
   c_wait_second :
   cover property (@(posedge clk) disable iff (!rst_n)
       state == STATE_LATE_START && !waited ##1 !wait_valid ##1 wait_valid);
+
+  c_discarded_start :
+  cover property (@(posedge clk) disable iff (!rst_n) state == STATE_LATE_LINE);
 
   c_cut_by_close :
   cover property (@(posedge clk) disable iff (!rst_n) write_data && !last ##1 !fifo_open);

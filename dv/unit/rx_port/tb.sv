@@ -285,6 +285,8 @@ module tb;
   int                  stat_waited = 0;
   int                  stat_waited_word   [2];
   int                  stat_second = 0;
+  int                  stat_owed = 0;
+  int                  stat_owed_multi = 0;
   int                  stat_idle_end = 0;
 
   function automatic void model_reset();
@@ -580,6 +582,24 @@ module tb;
     close_group(may_cut);
   endfunction
 
+  // Error line event that counts the starts discarded in one chain
+  function automatic void model_owed(int w, bit [79:0] word_time, int lane, int count,
+                                     bit may_cut);
+    bit [41:0] ctrl;
+    bit [79:0] stamp;
+    stat_owed++;
+    if (count > 1) stat_owed_multi++;
+    if (!m_enable) return;
+    stamp = word_time + offset_of(lane) - {48'd0, m_latcomp};
+    ctrl = 0;
+    ctrl[`ISL_RXL_FRAC]    = stamp[15:0];
+    ctrl[`ISL_RXL_KIND]    = `ISL_LINE_ERROR;
+    ctrl[`ISL_RXL_OS_DATA] = count;
+    entry_word = w;
+    push_entry(`ISL_RXT_LINE, stamp[79:16], ctrl);
+    close_group(may_cut);
+  endfunction
+
   // Delineation of a segment, word by word and lane by lane
   localparam MODE_BETWEEN = 0;
   localparam MODE_HEADER = 1;
@@ -597,12 +617,17 @@ module tb;
 
   // A start received without data is handed over in two cycles, its turn and
   // the one after. The words of those cycles are still searched, and a /S/
-  // found in them waits for the next turn. Only one start can wait.
+  // found in them waits for the next turn. Only one start can wait, and the
+  // starts discarded meanwhile give one error line event after the last
+  // delivery, at the first one's lane with their number as its data.
   function automatic void model_segment(int first_cycle, int words, bit ends_in_reset);
     int blocked_word = -1;
     int late_word = -1;
     int busy_until = -1;
     int last_turn = -1;
+    int owed = 0;
+    int owed_lane = 0;
+    bit [79:0] owed_time = 0;
     mode = MODE_BETWEEN;
     adopted_at_start.delete();
     for (int w = 0; w < words; w++) begin
@@ -621,6 +646,11 @@ module tb;
         m_pending_valid = 1'b1;
         m_pending = sched_cfg_word[w];
         m_pending_tag = w;
+      end
+      if (owed != 0 && w == busy_until + 1) begin
+        model_owed(w, owed_time, owed_lane, owed, cut_near);
+        owed       = 0;
+        busy_until = w;
       end
       if (mode == MODE_BETWEEN && !has_start && w > busy_until)
         model_line(w, word_time, d, c, cut_near);
@@ -678,6 +708,11 @@ module tb;
           if (w <= busy_until && last_turn > w) begin
             // A second start while one waits is discarded with the data
             stat_second++;
+            if (owed == 0) begin
+              owed_lane = lane;
+              owed_time = word_time;
+            end
+            owed++;
           end else if (w <= busy_until) begin
             stat_waited++;
             stat_waited_word[w-busy_until+1]++;
@@ -969,7 +1004,7 @@ module tb;
   // word, on every lane that the header leaves free, with and without a /T/
   // ending B. That mPacket is received without data as well, and the one
   // after it normally. In the last rounds a second /S/ follows in the same
-  // pair of words and is discarded.
+  // pair of words and is discarded, one or more of them in one chain.
   task automatic put_until(int position);
     while (syms.size() < position) put(1'b1, `ISL_CC_IDLE);
   endtask
@@ -981,7 +1016,7 @@ module tb;
     for (int s = 0; s < 8; s++) begin
       for (int t = s; t < 8; t++) begin
         for (int offset = 1; offset <= 2; offset++) begin
-          for (int round = 0; round < 3; round++) begin
+          for (int round = 0; round < 4; round++) begin
             int length = 70;
             int b_start;
             int target;
@@ -1004,14 +1039,10 @@ module tb;
               put_until(target);
             end
 
-            if (round < 2) begin
-              express($urandom_range(60, 120));
-            end else begin
-              // Headers only, so the second /S/ lands in the same pair
-              payload(q, 0);
-              mpacket(h, q, 1'b0);
-              express($urandom_range(60, 120));
-            end
+            // Headers only, so that further /S/ land in the same pairs
+            payload(q, 0);
+            repeat ((round < 2) ? 0 : 2 * round - 3) mpacket(h, q, 1'b0);
+            express($urandom_range(60, 120));
             to_word();
             idles(8);
             express(64, $urandom_range(0, 7));
@@ -1641,8 +1672,9 @@ module tb;
              stat_break, stat_bad_pre);
     $display("INFO starts received without data %0d, mPackets ended by an idle %0d",
              stat_late_start, stat_idle_end);
-    $display("INFO starts that waited %0d (first delivery word %0d, second %0d), second starts discarded %0d",
-             stat_waited, stat_waited_word[0], stat_waited_word[1], stat_second);
+    $display("INFO starts that waited %0d (first delivery word %0d, second %0d), second starts discarded %0d in %0d line events (%0d with more than one)",
+             stat_waited, stat_waited_word[0], stat_waited_word[1], stat_second, stat_owed,
+             stat_owed_multi);
     $display("INFO lanes %0d %0d %0d %0d %0d %0d %0d %0d  line kinds %0d %0d %0d %0d",
              stat_lane[0], stat_lane[1], stat_lane[2], stat_lane[3], stat_lane[4], stat_lane[5],
              stat_lane[6], stat_lane[7], stat_line_kind[0], stat_line_kind[1], stat_line_kind[2],
@@ -1650,7 +1682,8 @@ module tb;
     $display("INFO entries with a code error among their own octets %0d, STARTs with one in the header %0d",
              stat_wcode, stat_header_code);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
-    if (stat_waited_word[0] < 50 || stat_waited_word[1] < 50 || stat_second < 10)
+    if (stat_waited_word[0] < 50 || stat_waited_word[1] < 50 || stat_second < 10 || stat_owed < 10 ||
+        stat_owed_multi < 10)
       $fatal(1, "too few starts found while a start without data was handed over");
     if (stat_wcode < 50 || stat_header_code < 10)
       $fatal(1, "too few per-entry code errors (%0d) or header code errors (%0d)", stat_wcode,
