@@ -138,6 +138,18 @@ empty last DATA entry with a code error in the cycle after, and discards up to
 the next ``/T/`` or ``/S/``. Such an mPacket therefore still takes a sequence
 number, one cycle later than a START in the same position would.
 
+Both of those cycles search their own word, beyond the refused start's header,
+as a discard does. A ``/S/`` found there cannot have a START slot of its own,
+so its header, lane and word time are kept in a one-entry wait register, and it
+is written the same way right after, in the next two cycles. Its own two cycles
+search on, so a chain of short mPackets is followed one by one. A ``/S/`` found
+while the wait register is full is counted instead, with the lane and time of
+the first such ``/S/``, and the chain ends with one cycle that writes the count
+as an error LINE entry. That cycle searches as well. Writing two entries in
+one cycle would need a second write port on the receive FIFO, so the starts
+are written one after another instead, at the cost of 74 flops for the wait
+register and 161 for each kept time.
+
 3.2 Port configuration
 ----------------------
 

@@ -253,8 +253,8 @@ closed in the specification and the RTL.
    * - X-3
      - After a receive clock stops inside an mPacket, the next frame can be refused by the same-word rule with no sequence number and no count
      - serious
-     - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number
-     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data), ``top/clockloss`` (three cuts, the next ``/S/`` on the cut frame's lane, above it and below it)
+     - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number. The two words after a refused start are searched, and a ``/S/`` there is received without data right after it, so a short refused mPacket hides no frame. A ``/S/`` found while another waits is counted in an error line event
+     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data, the next ``/S/`` in either of the two words after one on every free lane, chains that discard starts), ``unit/async_fifo`` (write clock cuts with words in flight), ``top/clockloss`` (three cuts, the next ``/S/`` on the cut frame's lane, above it and below it)
 
 The following table lists the findings of the review of the changed FRER and
 event-lane plan. A test marked as not written is planned with the RTL of that

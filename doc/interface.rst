@@ -163,6 +163,14 @@ Reset                     Write side accepts entries from   Read side presents e
 ``core_rst_n`` alone      the sixth receive clock edge      the third core clock edge
 ========================  ================================  ==========================
 
+A receive clock can also stop without a reset (a cut). The FIFO stays open,
+and every entry written before the stop reaches the core, because the write
+pointer crosses on the edge that writes the entry. Words still in the
+receiver's pipeline are written when the clock returns. The record builder
+closes the mPacket in progress as truncated once 2,305 core cycles pass
+without an entry of it (6.7), and the receiver ends it at the first ``/I/`` or
+``/S/`` after the clock returns (5.2).
+
 Entries that the write side takes after a reset is asserted and before it
 closes are discarded with the reset. The record builder is told of a port
 reset from the second core clock edge after it is asserted (or the third) until
@@ -180,8 +188,9 @@ starts while the port's servo is not locked. The flag is carried into the
 record header.
 
 Until the servo has acquired a port again, its first-octet times can be far
-from the core time. After a core reset alone the port time runs ahead, and after
-a port reset it restarts from 0. The record builder replaces such times as
+from the core time. After a core reset alone the port time runs ahead, after
+a port reset it restarts from 0, and after a receive clock cut (3.3) it lies
+behind by the length of the cut. The record builder replaces such times as
 section 6.9 describes, so the port's records stay in non-decreasing time. The
 lock state of every port is readable in the STATUS register (section 10.5) and
 SRV_STATUS (section 11.6).
@@ -477,11 +486,30 @@ inside an mPacket ends it, that ``/S/`` starts the next mPacket under the same
 rule. A ``/S/`` at or after the end of A in that word that is not accepted
 still starts an mPacket B, which is received without data. B takes its header
 from the eight octets at its ``/S/`` and its timestamp from its own lane, as
-any mPacket. It ends at once with length 0 and the code error flag. The
-receiver then discards the octets that follow up to the next ``/T/`` or ``/S/``,
-searching from the third word after the word of B's ``/S/``, and that ``/S/``
-starts a new mPacket. The first ``/S/`` after a cut therefore always takes a
-sequence number (6.3) and becomes a record or a counted drop.
+any mPacket. It ends at once with length 0 and the code error flag. The two
+words after the word of B's ``/S/`` are B's delivery words, in whose cycles the
+receiver hands B over (5.10). The receiver discards the octets after B's header
+up to the next ``/T/`` or ``/S/``.
+
+Every word is searched for that ``/T/`` or ``/S/``, the delivery words
+included, from the octet after B's header. A ``/T/`` ends the discard. A
+``/S/`` found in a delivery word cannot begin at once, so it also starts an
+mPacket received without data. That mPacket waits, and its delivery words are
+the two words after the last delivery word in progress. A ``/S/`` found after
+the last delivery word starts an mPacket with its data. The first ``/S/`` after
+a cut therefore always takes a sequence number (6.3) and becomes a record or a
+counted drop, and so does every later ``/S/`` but the rare one below, which is
+counted.
+
+The receiver writes at most one entry per cycle, so one mPacket can wait at a
+time. A ``/S/`` found while another waits is not a start, and its octets are
+discarded with the data. This happens only when the waiting mPacket is shorter
+than 16 octets from its ``/S/`` to the next one. The word after the last
+delivery word of a chain in which such a ``/S/`` was found is a further
+delivery word, in which the receiver reports them as one error line event. The
+event has the lane and the word of the first of them, the latency compensation
+in use when it is handed over, and their number as its ordered-set data. A
+``/S/`` found in that word waits as in a delivery word.
 
 5.3 Classification
 ------------------
@@ -655,7 +683,9 @@ those of the run in progress, if any. The receiver reports one line event at the
 start of every run, with its kind, the ordered-set data (zero for an error run)
 and the time ``T + O[lane] - K``, where ``T`` is the port time of section 5.5
 for the word of the event and ``lane`` is its event lane. Words of the same kind
-and data continue the run silently.
+and data continue the run silently. Delivery words (5.2) are not examined and
+end a run. The error line event of discarded starts (5.2) stands apart from
+the runs.
 
 5.8 Port Configuration
 ----------------------
@@ -692,8 +722,9 @@ pins in cycle ``r - 3`` or later is judged against the new word, and one at
 ``r - 4`` or earlier against the word it replaced. An mPacket judged against a
 word adopts that word when its key is reached, even where the new word has
 already replaced it (``r - 4``), and the new word then stays pending. An
-mPacket received without data (5.2) is judged one cycle later, so the same
-holds for it with ``r - 4`` and ``r - 5``.
+mPacket received without data (5.2) is judged four cycles after its first
+delivery word, so the same holds for it with that word in place of its ``/S/``
+word.
 
 A line event is compensated with the latency compensation in use by the last
 mPacket received before its word, or by the reset values when there is none.
@@ -733,8 +764,12 @@ The receiver hands the start of an mPacket to the core side six receive cycles
 after its ``/S/`` word is at the pins, and the end of an mPacket, with its
 check result and flags, at most six receive cycles after the word that holds
 its last octet or its ending character. A line event follows its word by six
-receive cycles. An mPacket received without data (5.2) is handed over seven
-receive cycles after its ``/S/`` word, and its end one cycle later.
+receive cycles. An mPacket received without data (5.2) is handed over six
+receive cycles after its first delivery word, and its end one cycle later. A
+start refused by the same-word rule is therefore handed over seven cycles after
+its ``/S/`` word, and the START entries of a chain follow each other by two
+cycles. The error line event of discarded starts follows its delivery word by
+six receive cycles.
 
 6 Capture Records
 =================

@@ -486,10 +486,15 @@ Unit                  What it checks
 rx_port               delineation, code table, CRC and mCRC, errors, per-entry code
                       errors, line events, timestamps, cuts ended by an idle or a
                       ``/S/`` on every pair of lanes, starts received without data,
+                      the next ``/S/`` in either of the two words after such a
+                      start on every free lane, chains that discard one and three
+                      starts into an error line event,
                       the word each mPacket adopts when a newer word arrives two to
                       six cycles after its ``/S/`` word, in normal operation and
                       after a port reset
-async_fifo            crossing under traffic, each reset alone, pointer clears
+async_fifo            crossing under traffic, each reset alone, pointer clears,
+                      eight write clock cuts with words in flight, every word
+                      written before a cut read during it
 time_base             PTP time, set, steps with the step lead, slew, 1PPS, servo
 bus_sync, ram         configuration crossing, RAM wrappers against their macros
 record_builder        records, drops, filter with comparators, analysis fields, the
