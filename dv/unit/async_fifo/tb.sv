@@ -22,10 +22,16 @@ module tb;
   real wr_half;
   real rd_half;
 
+  // The write clock can stop low, as a receive clock does in a cut
+  bit wr_hold = 0;
+
   initial begin
     wr_half = 1.28 * (1.0 + 100e-6);
     rd_half = 1.28 * (1.0 - 100e-6);
-    forever #(wr_half) wr_clk = ~wr_clk;
+    forever begin
+      #(wr_half);
+      if (wr_clk || !wr_hold) wr_clk = ~wr_clk;
+    end
   end
 
   initial begin
@@ -83,6 +89,8 @@ module tb;
   } word_t;
 
   word_t       accepted                [$];
+  // Words of the last edge before a cut, read before the writer scores them
+  int unsigned read_early              [$];
   int unsigned generation = 0;
   int unsigned min_gen = 0;
   int unsigned next_tag = 1;
@@ -104,6 +112,8 @@ module tb;
   word_t       pending_word;
   int          fill_mode = 0;
   int unsigned writer_gen = 0;
+  int unsigned last_read_tag = 0;
+  int          cuts = 0;
 
   function automatic [WIDTH-1:0] make_word(int unsigned tag, int unsigned gen);
     logic [WIDTH-1:0] word;
@@ -120,6 +130,7 @@ module tb;
   always @(posedge wr_clk) begin
     if (pending_valid) begin
       if (wr_overflow) overflows++;
+      else if (read_early.size() != 0 && read_early[0] == pending_word.tag) void'(read_early.pop_front());
       else accepted.push_back(pending_word);
       pending_valid <= 0;
     end
@@ -164,6 +175,7 @@ module tb;
       bit found;
       tag = m_data[TAG_W-1:0];
       gen = m_data[TAG_W+GEN_W-1:TAG_W];
+      last_read_tag = tag;
       reads++;
       if (m_data[WIDTH-1:WIDTH-TAG_W] != (tag ^ 32'hA5A5_5A5A)) begin
         errors++;
@@ -185,6 +197,10 @@ module tb;
           $display("ERROR %0t: word tag %0d lost, read tag %0d", $time, accepted[0].tag, tag);
         end
         void'(accepted.pop_front());
+      end
+      if (!found && wr_hold && pending_valid && pending_word.tag == tag) begin
+        read_early.push_back(tag);
+        found = 1;
       end
       if (!found) begin
         errors++;
@@ -260,6 +276,34 @@ module tb;
   end
 
   // -------------------------------------------------------------------------
+  // Write clock cut
+  // -------------------------------------------------------------------------
+  // The write clock stops with words in the FIFO. Every word written before
+  // the stop must reach the read side with no further write edge, and the
+  // words after the clock returns follow them in order.
+  task automatic cut_write_clock();
+    int unsigned expect_tag;
+    int saved_mode = fill_mode;
+    fill_mode = 2;
+    repeat (40) @(posedge rd_clk);
+    @(negedge wr_clk);
+    wr_hold = 1;
+    fill_mode = 0;
+    repeat ($urandom_range(40, 400)) @(posedge rd_clk);
+    if (pending_valid && !wr_overflow) expect_tag = pending_word.tag;
+    else if (accepted.size() != 0) expect_tag = accepted[$].tag;
+    else expect_tag = last_read_tag;
+    if (m_valid || last_read_tag != expect_tag) begin
+      errors++;
+      $display("ERROR %0t: write clock stopped after tag %0d, read side holds %0d and read up to %0d",
+               $time, expect_tag, m_valid, last_read_tag);
+    end
+    wr_hold = 0;
+    fill_mode = saved_mode;
+    cuts++;
+  endtask
+
+  // -------------------------------------------------------------------------
   // Sequence
   // -------------------------------------------------------------------------
   task automatic reset_write_side();
@@ -300,6 +344,10 @@ module tb;
         rd_half = 1.28 * (1.0 + 100e-6);
       end
       repeat ($urandom_range(1000, 3000)) @(posedge rd_clk);
+      if (round % 3 == 1) begin
+        cut_write_clock();
+        repeat ($urandom_range(20, 200)) @(posedge rd_clk);
+      end
       if (round % 2 == 0) reset_write_side();
       else reset_read_side(1);
       reset_events++;
@@ -322,8 +370,8 @@ module tb;
       $display("ERROR: %0d accepted words never read", accepted.size());
     end
 
-    $display("RESULT async_fifo: %0d reads, %0d overflows, %0d write resets, %0d read resets",
-             reads, overflows, resets_wr, resets_rd);
+    $display("RESULT async_fifo: %0d reads, %0d overflows, %0d write resets, %0d read resets, %0d write clock cuts",
+             reads, overflows, resets_wr, resets_rd, cuts);
     $display(
         "MEASURE async_fifo: write clock %0.0f ppm from the read clock in the second half",
         1.0e6 * (real'(wr_edges - wr_edges_half) - real'(rd_edges - rd_edges_half)) / real'(rd_edges - rd_edges_half));
@@ -341,6 +389,7 @@ module tb;
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     if (reads < MIN_READS) $fatal(1, "TEST FAILED: %0d reads, minimum %0d", reads, MIN_READS);
     if (resets_wr + resets_rd < MIN_RESETS) $fatal(1, "TEST FAILED: too few resets");
+    if (cuts < 8) $fatal(1, "TEST FAILED: %0d write clock cuts, minimum 8", cuts);
     if (overflows == 0) $fatal(1, "TEST FAILED: full FIFO never reached");
     if (first_cycle_writes < resets_wr) $fatal(1, "TEST FAILED: missing first-cycle writes");
     if (reopens < reset_events || first_words != reopens || first_reads != first_words)
