@@ -13,6 +13,7 @@ module isl_analysis (
     input wire                   clk,
     input wire                   rst_n,
     input wire [`ISL_TIME_W-1:0] core_time,
+    input wire [`ISL_TIME_W-1:0] core_time_next,
 
     // Configuration
     input wire                                 cfg_apply,
@@ -256,6 +257,7 @@ module isl_analysis (
       .clk              (clk),
       .rst_n            (rst_n),
       .core_time        (core_time),
+      .core_time_next   (core_time_next),
       .cfg_apply        (cfg_apply),
       .cfg_key          (cfg_key),
       .rb_valid         (rb_valid_trig),

@@ -19,6 +19,7 @@ module isl_time_base (
 
     // Time
     output wire [`ISL_TIME_W-1:0] core_time,
+    output wire [`ISL_TIME_W-1:0] core_time_next,
     input  wire                   pps_in,
     output wire                   pps_out,
 
@@ -235,8 +236,9 @@ module isl_time_base (
 
   wire [W-1:0] now_ns;
 
-  assign now_ns    = core_time_reg[TW-1:16];
-  assign core_time = core_time_reg;
+  assign now_ns         = core_time_reg[TW-1:16];
+  assign core_time      = core_time_reg;
+  assign core_time_next = ahead_d1_reg;
 
   // =========================================================================
   // Steps and scheduled actions

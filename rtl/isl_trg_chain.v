@@ -9,6 +9,7 @@ module isl_trg_chain (
     input  wire                                                     clk,
     input  wire                                                     rst_n,
     input  wire [                                  `ISL_TIME_W-1:0] core_time,
+    input  wire [                                  `ISL_TIME_W-1:0] core_time_next,
     // batch in the chain stage
     input  wire [                               `ISL_TRG_SLOTS-1:0] slot_valid,
     input  wire [                   `ISL_TRG_SLOTS*`ISL_TIME_W-1:0] slot_time,
@@ -160,7 +161,6 @@ module isl_trg_chain (
   reg           first_reg;
   reg  [TW-1:0] event_time_reg;
   reg  [TW-1:0] fire_time_reg;
-  reg  [TW-1:0] fire_ahead_reg;
   reg  [  15:0] width_reg;
   reg           stop_reg;
   reg           late_reg;
@@ -387,23 +387,15 @@ module isl_trg_chain (
   // =========================================================================
   // Fire time and output pulse
   // =========================================================================
-  // The edge is due when core_time plus one period reaches the fire time. The
-  // period is taken off the fire time instead, so core_time, which arrives
-  // late in the cycle, meets only a compare. A fire time below one period
-  // rises at once, as the sum would. The period's complement enters as a third
-  // operand, reduced by one row of full adders.
-  localparam [TW:0] PERIOD_COMPLEMENT = ~{1'b0, `ISL_TRG_PERIOD};
-
+  // The edge rises in the cycle before the first one whose core_time is at or
+  // after the fire time. That cycle's core_time comes from the time base, so
+  // the edge holds its cycle under any increment or slew.
   wire [TW:0] delay_wide = {33'd0, fire_delay_reg, 16'd0};
   wire [TW:0] event_wide = {1'b0, fire_event_reg};
-  wire [TW:0] ahead_bits = event_wide ^ delay_wide ^ PERIOD_COMPLEMENT;
-  wire [  TW:0] ahead_carries = (event_wide & delay_wide) | (event_wide & PERIOD_COMPLEMENT) |
-                                (delay_wide & PERIOD_COMPLEMENT);
   wire [TW:0] fire_sum = sum(event_wide, delay_wide, 1'b0);
-  wire [TW:0] ahead_sum = sum(ahead_bits, {ahead_carries[TW-1:0], 1'b0}, 1'b1);
-  wire [1:0] ahead_rank = time_order(core_time, fire_ahead_reg);
+  wire [1:0] edge_rank = time_order(core_time_next, fire_time_reg);
   wire [1:0] fire_rank = time_order(core_time, fire_time_reg);
-  wire rise = pend_reg && (ahead_rank != 2'b00);
+  wire rise = pend_reg && (edge_rank != 2'b00);
   wire late_now = fire_rank != 2'b00;
 
   always @(posedge clk) begin
@@ -417,7 +409,6 @@ module isl_trg_chain (
       late_pulse_reg <= 1'b0;
       event_time_reg <= {TW{1'b0}};
       fire_time_reg  <= {TW{1'b0}};
-      fire_ahead_reg <= {TW{1'b0}};
       width_reg      <= 16'd1;
       stop_reg       <= 1'b0;
     end else begin
@@ -426,7 +417,6 @@ module isl_trg_chain (
         first_reg      <= 1'b1;
         event_time_reg <= fire_event_reg;
         fire_time_reg  <= fire_sum[TW-1:0];
-        fire_ahead_reg <= ahead_sum[TW] ? {TW{1'b0}} : ahead_sum[TW-1:0];
         width_reg      <= (fire_width_reg == 16'd0) ? 16'd1 : fire_width_reg;
         stop_reg       <= fire_stop_reg;
       end
@@ -464,6 +454,6 @@ module isl_trg_chain (
   assign stage             = stage_reg;
   assign busy              = busy_now;
 
-  wire unused_bits = &{1'b0, fire_qc[2:0], wm_rank[0], fire_sum[TW], ahead_carries[TW], limit_sum[TW]};
+  wire unused_bits = &{1'b0, fire_qc[2:0], wm_rank[0], fire_sum[TW], limit_sum[TW]};
 
 endmodule

@@ -9,6 +9,7 @@ module isl_trigger_seq (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire [             `ISL_TIME_W-1:0] core_time,
+    input  wire [             `ISL_TIME_W-1:0] core_time_next,
     // configuration apply
     input  wire                                cfg_apply,
     input  wire [               `ISL_NS_W-1:0] cfg_key,
@@ -380,6 +381,7 @@ module isl_trigger_seq (
           .clk              (clk),
           .rst_n            (rst_n),
           .core_time        (core_time),
+          .core_time_next   (core_time_next),
           .slot_valid       (c_valid_reg),
           .slot_time        (c_time_reg),
           .slot_view        (c_view_reg),

@@ -90,6 +90,7 @@ module isl_tsn_analyzer (
   // Time base
   // =========================================================================
   wire [                TW-1:0] core_time;
+  wire [                TW-1:0] core_time_next;
   wire [                 P-1:0] srv_mark;
   wire [P*`ISL_SRV_STAMP_W-1:0] srv_stamp;
   wire [                 P-1:0] srv_corr_toggle;
@@ -128,6 +129,7 @@ module isl_tsn_analyzer (
       .rb_ack         (tb_rb_ack),
       .rb_rdata       (tb_rb_rdata),
       .core_time      (core_time),
+      .core_time_next (core_time_next),
       .pps_in         (pps_in),
       .pps_out        (pps_out),
       .port_up        (port_up),
@@ -754,6 +756,7 @@ module isl_tsn_analyzer (
       .clk             (core_clk),
       .rst_n           (core_rst_sync_n),
       .core_time       (core_time),
+      .core_time_next  (core_time_next),
       .cfg_apply       (cfg_apply),
       .cfg_key         (cfg_key),
       .cfg_latcomp     (cfg_latcomp),

@@ -19,13 +19,13 @@ module isl_trigger_seq_checker (
     input wire [     `ISL_TRG_SEQS-1:0]     notice_take,
     input wire                              m_fire_valid,
     input wire [       `ISL_TIME_W-1:0]     core_time,
+    input wire [       `ISL_TIME_W-1:0]     core_time_next,
     input wire [`ISL_TRG_SEQS*`ISL_TIME_W-1:0] notice_event,
     input wire [`ISL_TRG_SEQS*`ISL_TIME_W-1:0] notice_fire
 );
 
   localparam Q = `ISL_TRG_SEQS;
   localparam TW = `ISL_TIME_W;
-  localparam [TW-1:0] PERIOD = `ISL_TRG_PERIOD;
 
   reg [Q-1:0] fired_reg;
   reg [Q-1:0] out_prev_reg;
@@ -44,11 +44,9 @@ module isl_trigger_seq_checker (
   reg [     Q-1:0] token_reg;
   reg [     Q-1:0] waiting_reg;
   reg [Q*TW-1:0] due_time_reg;
-  reg [    TW-1:0] core_prev_reg;
   integer          s;
 
   always @(posedge clk) begin
-    core_prev_reg <= core_time;
     if (!rst_n) begin
       token_reg   <= {Q{1'b0}};
       waiting_reg <= {Q{1'b0}};
@@ -69,7 +67,10 @@ module isl_trigger_seq_checker (
     end
   end
 
-  wire nominal = core_time == core_prev_reg + PERIOD;
+  // the time base's next-cycle time is the core_time of the next cycle
+  a_next_time :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> core_time == $past(core_time_next))
+  else $error("core_time differs from the time of the cycle before's next-cycle input");
 
   genvar q;
   generate
@@ -79,11 +80,11 @@ module isl_trigger_seq_checker (
       assert property (@(posedge clk) disable iff (!rst_n) fire_pulse[q] |-> token_reg[q]);
 
       // the edge comes in the first cycle after the decision whose core_time
-      // is at or after the fire time, while the time base runs nominally
+      // is at or after the fire time, whatever the increment
       a_edge_due :
       assert property (@(posedge clk) disable iff (!rst_n)
-          nominal && $past(rst_n) |-> (trig_out[q] && !out_prev_reg[q]) ==
-                                      (waiting_reg[q] && core_time >= due_time_reg[q*TW+:TW]));
+          $past(rst_n) |-> (trig_out[q] && !out_prev_reg[q]) ==
+                           (waiting_reg[q] && core_time >= due_time_reg[q*TW+:TW]));
 
       // the fire time is the event time plus whole ns
       a_fire_after_event :
@@ -125,19 +126,20 @@ module isl_trigger_seq_checker (
 endmodule
 
 bind isl_trigger_seq isl_trigger_seq_checker u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rb_valid    (rb_valid),
-    .rb_addr     (rb_addr),
-    .rb_ack      (rb_ack),
-    .rb_rdata    (rb_rdata),
-    .trig_out    (trig_out),
-    .arm_accept  ({g_seq[3].u_chain.arm_now, g_seq[2].u_chain.arm_now, g_seq[1].u_chain.arm_now, g_seq[0].u_chain.arm_now}),
-    .fire_pulse  (fire_pulse),
-    .notice_valid(notice_valid),
-    .notice_take (notice_take),
-    .m_fire_valid(m_fire_valid),
-    .core_time   (core_time),
-    .notice_event(notice_event),
-    .notice_fire (notice_fire)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rb_valid      (rb_valid),
+    .rb_addr       (rb_addr),
+    .rb_ack        (rb_ack),
+    .rb_rdata      (rb_rdata),
+    .trig_out      (trig_out),
+    .arm_accept    ({g_seq[3].u_chain.arm_now, g_seq[2].u_chain.arm_now, g_seq[1].u_chain.arm_now, g_seq[0].u_chain.arm_now}),
+    .fire_pulse    (fire_pulse),
+    .notice_valid  (notice_valid),
+    .notice_take   (notice_take),
+    .m_fire_valid  (m_fire_valid),
+    .core_time     (core_time),
+    .core_time_next(core_time_next),
+    .notice_event  (notice_event),
+    .notice_fire   (notice_fire)
 );

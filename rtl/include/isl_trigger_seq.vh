@@ -30,9 +30,6 @@
 // Place of the FRER verdict among the class fields
 `define ISL_TRG_FRER_LSB     36
 
-// Nominal core period {ns, frac}, 2.56 ns
-`define ISL_TRG_PERIOD       80'h0000_0000_0000_0002_8F5C
-
 // -----------------------------------------------------------------------------
 // Event classes and stage timing modes
 // -----------------------------------------------------------------------------

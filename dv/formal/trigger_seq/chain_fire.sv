@@ -10,6 +10,7 @@ module chain_fire (
     input wire                                        clk,
     input wire                                        rst_n,
     input wire [                     `ISL_TIME_W-2:0] core_start,
+    input wire [                                19:0] core_step,
     input wire [                  `ISL_TRG_SLOTS-1:0] slot_valid,
     input wire [    `ISL_TRG_SLOTS*(`ISL_TIME_W-1)-1:0] slot_low,
     input wire [                  `ISL_TRG_SLOTS-1:0] slot_view,
@@ -34,7 +35,6 @@ module chain_fire (
 
   localparam N = `ISL_TRG_SLOTS;
   localparam TW = `ISL_TIME_W;
-  localparam [TW-1:0] PERIOD = `ISL_TRG_PERIOD;
 
   // -------------------------------------------------------------------------
   // Times below half the range
@@ -46,6 +46,7 @@ module chain_fire (
   wire [    TW-1:0] wm_time = {1'b0, wm_low};
   reg  [    TW-1:0] core_time_reg;
   wire [    TW-1:0] core_time = core_time_reg;
+  wire [    TW-1:0] core_time_next;
 
   genvar g;
   generate
@@ -55,20 +56,23 @@ module chain_fire (
   endgenerate
 
   // -------------------------------------------------------------------------
-  // Reset at the start only, and a nominal time base
+  // Reset at the start only, and a free increment
   // -------------------------------------------------------------------------
-  // The core time starts at a free value and advances by the nominal period
-  // in every cycle, the condition under which the specification places the
-  // edge in an exact cycle.
+  // The core time starts at a free value and advances by a free nonzero
+  // increment of up to 16 ns in every cycle, which covers the nominal
+  // 0x2_8F5C and 0x2_8F5D and any slew.
   reg started_reg = 1'b0;
+
+  assign core_time_next = started_reg ? core_time_reg + {60'd0, core_step} : {1'b0, core_start};
 
   always @(posedge clk) begin
     started_reg   <= 1'b1;
-    core_time_reg <= started_reg ? core_time_reg + PERIOD : {1'b0, core_start};
+    core_time_reg <= core_time_next;
   end
 
   always @* begin
     assume (rst_n == started_reg);
+    assume (core_step != 20'd0);
     if (started_reg) begin
       assume (!core_time_reg[TW-1]);
     end
@@ -93,6 +97,7 @@ module chain_fire (
       .clk              (clk),
       .rst_n            (rst_n),
       .core_time        (core_time),
+      .core_time_next   (core_time_next),
       .slot_valid       (slot_valid),
       .slot_time        (slot_time),
       .slot_view        (slot_view),

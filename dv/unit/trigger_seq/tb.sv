@@ -16,7 +16,10 @@ module tb;
     localparam N = 5;
     localparam TW = 80;
     localparam EW = `ISL_EV_W;
-    localparam bit [TW-1:0] PERIOD = `ISL_TRG_PERIOD;
+    // The time base's increment 0x2_8F5C_28F6 in 2^-32 ns, so core_time
+    // advances by 0x2_8F5C or 0x2_8F5D units of 2^-16 ns
+    localparam bit [TW-1:0] STEP = 80'h2_8F5C;
+    localparam longint unsigned STEP_FRAC = 64'h28F6;
     localparam int DECIDE = 5;
     localparam int VERDICT = 2;
     localparam int MIN_CHECKS = 20000;
@@ -30,6 +33,7 @@ module tb;
     reg               clk = 1'b0;
     reg               rst_n = 1'b0;
     reg  [    TW-1:0] core_time = {64'd5000, 16'd0};
+    wire [    TW-1:0] core_time_next;
     reg               cfg_apply = 1'b0;
     reg  [      63:0] cfg_key = '0;
     reg               rb_valid = 1'b0;
@@ -59,6 +63,7 @@ module tb;
         .clk              (clk),
         .rst_n            (rst_n),
         .core_time        (core_time),
+        .core_time_next   (core_time_next),
         .cfg_apply        (cfg_apply),
         .cfg_key          (cfg_key),
         .rb_valid         (rb_valid),
@@ -101,21 +106,28 @@ module tb;
         if (!ok) fail(what);
     endtask
 
+    // core_time during a given cycle, from 5,000 ns in cycle 0
+    localparam bit [TW-1:0] CORE_START = {64'd5000, 16'd0};
+
+    function automatic longint unsigned carries(input longint unsigned c);
+        return (c * STEP_FRAC) >> 16;
+    endfunction
+
+    function automatic bit [TW-1:0] core_at(input longint unsigned c);
+        return CORE_START + STEP * c + TW'(carries(c));
+    endfunction
+
+    // Units that core_time advances by into a cycle
+    function automatic bit [TW-1:0] step_into(input longint unsigned c);
+        return core_at(c) - core_at(c - 1);
+    endfunction
+
+    assign core_time_next = core_at(cycle + 1);
+
     always @(posedge clk) begin
         cycle <= cycle + 1;
-        core_time <= core_time + PERIOD;
+        core_time <= core_time_next;
         if (cycle > 3000000) $fatal(1, "watchdog: test ran too long");
-    end
-
-    // core_time during a given cycle
-    bit [TW-1:0] core_at_base;
-    longint unsigned cycle_base;
-    function automatic bit [TW-1:0] core_at(input longint unsigned c);
-        return core_at_base + PERIOD * (c - cycle_base);
-    endfunction
-    initial begin
-        core_at_base = core_time;
-        cycle_base   = 0;
     end
 
     // =========================================================================
@@ -329,6 +341,7 @@ module tb;
     int unsigned high_left[Q];
     int unsigned notices_seen = 0;
     int unsigned rises_seen = 0;
+    longint unsigned last_rise[Q];
 
     always @(posedge clk) begin
         if (rst_n) begin
@@ -343,9 +356,10 @@ module tb;
                         check(cycle == f.rise, $sformatf(
                               "trig_out[%0d] rose in cycle %0d (core %0d), expected %0d (fire time %0d.%0h)",
                               q, cycle, core_time[79:16], f.rise, f.fire[79:16], f.fire[15:0]));
-                        check(f.late || (core_time >= f.fire && core_time - PERIOD < f.fire),
+                        check(f.late || (core_time >= f.fire && core_at(cycle - 1) < f.fire),
                               $sformatf("trig_out[%0d] rose at core %0h, fire time %0h", q, core_time, f.fire));
                         high_left[q] = f.width;
+                        last_rise[q] = cycle;
                     end
                 end
                 if (trig_out[q]) begin

@@ -315,6 +315,46 @@
         $display("INFO late done at cycle %0d, checks %0d", cycle, checks);
     endtask
 
+    // Fire times one unit below, at and one unit above the core_time of a
+    // cycle entered by 0x2_8F5C and of one entered by 0x2_8F5D. The edge
+    // comes in that cycle for the first two and in the next for the last.
+    int edge_cases[2][3];
+
+    task automatic phase_edge();
+        clear_cfg(0);
+        write_seq(0, 0, 0, 100, 1);
+        write_stage(0, 0, stg(C_CMP, 4'b1111, 16'hFFFF));
+        apply_now();
+        for (int round = 0; round < 8; round++) begin
+            for (int big = 0; big < 2; big++) begin
+                for (int delta = -1; delta <= 1; delta++) begin
+                    longint unsigned driven;
+                    longint unsigned k;
+                    bit [TW-1:0] fire;
+                    bit [TW-1:0] t;
+                    arm(4'b0001);
+                    driven = cycle + stim_q.size() + 1;
+                    k = driven + 20 + round;
+                    while (step_into(k) != STEP + TW'(big)) k++;
+                    fire = core_at(k) + TW'(delta);
+                    t = fire - {32'd0, 32'd100, 16'd0};
+                    if (t < lane_t) $fatal(1, "edge: event time behind the lane");
+                    send_one(make_event(C_CMP, round % 4, 16'hFFFF, t));
+                    lane_t = t;
+                    idle(4);
+                    wait_outputs();
+                    check(last_rise[0] == ((delta <= 0) ? k : k + 1), $sformatf(
+                          "edge: fire time %0d unit(s) off the core_time of cycle %0d, entered by %0h, rose in cycle %0d",
+                          delta, k, step_into(k), last_rise[0]));
+                    edge_cases[big][delta+1]++;
+                end
+            end
+        end
+        $display("INFO edge done at cycle %0d, checks %0d, cases by step and side %0d %0d %0d / %0d %0d %0d",
+                 cycle, checks, edge_cases[0][0], edge_cases[0][1], edge_cases[0][2],
+                 edge_cases[1][0], edge_cases[1][1], edge_cases[1][2]);
+    endtask
+
     // A backward step of linear time between two stage events leaves the
     // monotonic times in order, so the window and fire time stay true.
     task automatic phase_step();
@@ -576,6 +616,7 @@
         phase_jump();
         phase_masks();
         phase_late();
+        phase_edge();
         phase_step();
         phase_once();
         phase_apply();
