@@ -1052,10 +1052,12 @@ saturation and the fan-out of ``c_time_reg`` to the chain stage shared one
 cycle. The order of the upper 32 bits in D and every time compare of the chain
 stage are built as trees of bit pairs, and the subtraction of D, the window
 limit and the fire times as parallel prefixes, because synthesis otherwise
-built ripple chains there. The fire-time stage also forms the fire
-time less one period (0 when the fire time is below one period), so that in
-the cycles that follow ``core_time``, which comes from another unit, meets only
-a compare, and LAT_MAX is formed from a registered copy of ``core_time``.
+built ripple chains there. The output register rises when the fire time is
+at or below ``core_time_next``, the time base's own ``core_time`` of the next
+cycle, which it holds in a register a cycle ahead. The edge therefore lands in
+the first cycle at or after the fire time under any increment or slew, and the
+compare meets a register of the time base rather than an adder. LAT_MAX is
+formed from a registered copy of ``core_time``.
 
 The configuration apply and the commands keep their place in lane order.
 ``cfg_apply`` and its key are delayed by two cycles, so the view of every slot

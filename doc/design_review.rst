@@ -372,5 +372,5 @@ FRER verdicts.
    * - SQ-03
      - The edge compare takes the period as 0x2_8F5C units of 2^-16 ns. In a cycle that advances by 0x2_8F5D, a fire time one unit above ``core_time`` plus 0x2_8F5C gets its edge one cycle late
      - minor
-     - Not changed in the logic. The specification states the exception
-     - Not tested. The unit testbench advances ``core_time`` by 0x2_8F5C in every cycle
+     - The fire compare takes the time base's ``core_time`` of the next cycle, which the time base holds a cycle ahead, so the edge comes in the first cycle at or after the fire time under any increment or slew
+     - ``unit/trigger_seq`` (``core_time`` advancing by 0x2_8F5C and 0x2_8F5D as the time base does, fire times one unit below, at and one unit above the core time of cycles entered by each), ``formal-trigger_seq-chain_fire`` (a free increment in every cycle), ``trig/edge-increment``

@@ -4159,14 +4159,10 @@ disarms at the completing event, so it fires at most once per arm.
 The decision cycle is the fifth core cycle after the cycle in which the lane
 presents the event. In that cycle ``F`` is first compared with ``core_time``.
 ``trig_out[i]`` is asserted from the first cycle after the decision cycle whose
-``core_time`` is at or after ``F``, for WIDTH cycles (0 counts as 1). The
-comparison uses ``core_time`` plus the nominal period of 2.56 ns, taken as
-0x2_8F5C in units of 2^-16 ns, so the edge lands in that cycle as long as the
-time base runs at its nominal increment. Because the nominal increment is not
-a whole number of such units, the time base advances by 0x2_8F5D in some
-cycles. When such a cycle follows and ``F`` lies exactly one unit above
-``core_time`` plus 0x2_8F5C, the edge comes one cycle late. A
-slew moves the edge by at most the slew's change of one period.
+``core_time`` is at or after ``F``, for WIDTH cycles (0 counts as 1). Each
+cycle compares ``F`` with the ``core_time`` of the next cycle, which the time
+base computes a cycle ahead, so the edge lands in that cycle whatever the
+increment or slew.
 
 19.2.5 Late firings
 ~~~~~~~~~~~~~~~~~~~

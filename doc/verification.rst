@@ -526,7 +526,10 @@ event_lane            order, two releases per source, late events, tokens, LATCO
 trigger_seq           every trig_out edge to the cycle, windows, timers, thresholds,
                       late firings, one firing per arm, FRER verdicts two cycles
                       after their batch with noise in the lane's own FRER field,
-                      shadow writes in the cycle of an apply and the cycle after
+                      shadow writes in the cycle of an apply and the cycle after,
+                      with ``core_time`` advancing by 0x2_8F5C and 0x2_8F5D as the
+                      time base does, and fire times one unit below, at and one
+                      unit above the core time of cycles entered by each
 frer_verdict          verdict stages alone: every verdict, outcome, lost count and
                       row after a batch against the sequential C model, replicas in
                       one and in consecutive batches, holes filled by the batch
@@ -687,9 +690,9 @@ The trigger sequencer proof ``trigger_seq-chain_fire`` drives one sequencer's
 stage chain (``isl_trg_chain``) at its ports. The batch, the precomputed match
 terms, both configuration views, arm, disarm and the notice take are free in
 every cycle, so a firing can come from any path through the stages. The core
-time starts at a free value and advances by the nominal period in every cycle,
-the condition under which the specification places the edge in an exact
-cycle, and every time keeps its top bit clear so that a fire time never wraps.
+time starts at a free value and advances in every cycle by a free nonzero
+increment of up to 16 ns, which ``core_time_next`` gives the chain a cycle
+ahead, and every time keeps its top bit clear so that a fire time never wraps.
 The harness proves that every firing spends the token of one accepted arm, so
 there is at most one firing per arm, and that the output's rising edge comes
 exactly in the first cycle after the decision cycle whose core time is at or
@@ -699,9 +702,9 @@ same fraction. That it equals the event time plus the delay of the right
 configuration view is left to the unit test. ``trigger_seq-chain_reach``
 reaches the first edge at cycle 4, a late edge at cycle 4 and the decision of
 a second firing after a new arm at cycle 7, so the 14 cycles hold two whole
-firings. The solver takes about 30 minutes of processor time for the 14
-cycles and six minutes for the cover, because every stage term and both
-660-bit configuration views are free. The proof took about five minutes before
+firings. With the free increment the proof took 18 minutes and the cover 21
+minutes of wall time on the shared machine, because every stage term, both
+660-bit configuration views and the increment are free. The proof took about five minutes before
 the fire times and the window limit were written out as prefix sums.
 
 The capture packer proof ``capture_packer-packer_count`` drives the whole
