@@ -138,6 +138,18 @@ empty last DATA entry with a code error in the cycle after, and discards up to
 the next ``/T/`` or ``/S/``. Such an mPacket therefore still takes a sequence
 number, one cycle later than a START in the same position would.
 
+Both of those cycles search their own word, beyond the refused start's header,
+as a discard does. A ``/S/`` found there cannot have a START slot of its own,
+so its header, lane and word time are kept in a one-entry wait register, and it
+is written the same way right after, in the next two cycles. Its own two cycles
+search on, so a chain of short mPackets is followed one by one. A ``/S/`` found
+while the wait register is full is counted instead, with the lane and time of
+the first such ``/S/``, and the chain ends with one cycle that writes the count
+as an error LINE entry. That cycle searches as well. Writing two entries in
+one cycle would need a second write port on the receive FIFO, so the starts
+are written one after another instead, at the cost of 74 flops for the wait
+register and 161 for each kept time.
+
 3.2 Port configuration
 ----------------------
 
@@ -1040,10 +1052,12 @@ saturation and the fan-out of ``c_time_reg`` to the chain stage shared one
 cycle. The order of the upper 32 bits in D and every time compare of the chain
 stage are built as trees of bit pairs, and the subtraction of D, the window
 limit and the fire times as parallel prefixes, because synthesis otherwise
-built ripple chains there. The fire-time stage also forms the fire
-time less one period (0 when the fire time is below one period), so that in
-the cycles that follow ``core_time``, which comes from another unit, meets only
-a compare, and LAT_MAX is formed from a registered copy of ``core_time``.
+built ripple chains there. The output register rises when the fire time is
+at or below ``core_time_next``, the time base's own ``core_time`` of the next
+cycle, which it holds in a register a cycle ahead. The edge therefore lands in
+the first cycle at or after the fire time under any increment or slew, and the
+compare meets a register of the time base rather than an adder. LAT_MAX is
+formed from a registered copy of ``core_time``.
 
 The configuration apply and the commands keep their place in lane order.
 ``cfg_apply`` and its key are delayed by two cycles, so the view of every slot

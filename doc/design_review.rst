@@ -253,8 +253,8 @@ closed in the specification and the RTL.
    * - X-3
      - After a receive clock stops inside an mPacket, the next frame can be refused by the same-word rule with no sequence number and no count
      - serious
-     - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number
-     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data), ``top/clockloss`` (three cuts, the next ``/S/`` on the cut frame's lane, above it and below it)
+     - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number. The two words after a refused start are searched, and a ``/S/`` there is received without data right after it, so a short refused mPacket hides no frame. A ``/S/`` found while another waits is counted in an error line event
+     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data, the next ``/S/`` in either of the two words after one on every free lane, chains that discard starts), ``unit/async_fifo`` (write clock cuts with words in flight), ``top/clockloss`` (three cuts, the next ``/S/`` on the cut frame's lane, above it and below it)
 
 The following table lists the findings of the review of the changed FRER and
 event-lane plan. A test marked as not written is planned with the RTL of that
@@ -372,5 +372,5 @@ FRER verdicts.
    * - SQ-03
      - The edge compare takes the period as 0x2_8F5C units of 2^-16 ns. In a cycle that advances by 0x2_8F5D, a fire time one unit above ``core_time`` plus 0x2_8F5C gets its edge one cycle late
      - minor
-     - Not changed in the logic. The specification states the exception
-     - Not tested. The unit testbench advances ``core_time`` by 0x2_8F5C in every cycle
+     - The fire compare takes the time base's ``core_time`` of the next cycle, which the time base holds a cycle ahead, so the edge comes in the first cycle at or after the fire time under any increment or slew
+     - ``unit/trigger_seq`` (``core_time`` advancing by 0x2_8F5C and 0x2_8F5D as the time base does, fire times one unit below, at and one unit above the core time of cycles entered by each), ``formal-trigger_seq-chain_fire`` (a free increment in every cycle), ``trig/edge-increment``

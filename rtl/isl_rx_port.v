@@ -141,6 +141,10 @@ module isl_rx_port (
   wire [`ISL_LINE_W-1:0] item_line_kind;
   wire [  OS_DATA_W-1:0] item_line_data;
   wire                   item_late_start;
+  wire                   item_late_waited;
+  wire                   item_late_save;
+  wire                   item_late_line;
+  wire                   item_late_owe;
 
   isl_rx_delineate u_delineate (
       .clk         (clk),
@@ -161,7 +165,11 @@ module isl_rx_port (
       .m_position  (item_position),
       .m_line_kind (item_line_kind),
       .m_line_data (item_line_data),
-      .late_start  (item_late_start)
+      .late_start  (item_late_start),
+      .late_waited (item_late_waited),
+      .late_save   (item_late_save),
+      .late_line   (item_late_line),
+      .late_owe    (item_late_owe)
   );
 
   reg [HALF_W-1:0] item_high_reg;
@@ -170,9 +178,56 @@ module isl_rx_port (
   reg [HALF_W-1:0] item_low_reg;
   reg              item_locked_reg;
 
-  // A start delivered a cycle late keeps the time of its own word.
+  reg [HALF_W-1:0] saved_high_reg;
+  reg [HALF_W-1:0] saved_high_dec_reg;
+  reg [HALF_W-1:0] saved_high_inc_reg;
+  reg [HALF_W-1:0] saved_low_reg;
+  reg              saved_locked_reg;
+
+  // A start that waits for its turn keeps the time of its own word
   always @(posedge clk) begin
-    if (!item_late_start) begin
+    if (item_late_save) begin
+      saved_high_reg     <= prev_high_reg;
+      saved_high_dec_reg <= prev_high_dec_reg;
+      saved_high_inc_reg <= prev_high_inc_reg;
+      saved_low_reg      <= prev_low_reg;
+      saved_locked_reg   <= prev_locked_reg;
+    end
+  end
+
+  reg [HALF_W-1:0] owed_high_reg;
+  reg [HALF_W-1:0] owed_high_dec_reg;
+  reg [HALF_W-1:0] owed_high_inc_reg;
+  reg [HALF_W-1:0] owed_low_reg;
+  reg              owed_locked_reg;
+
+  // Word time of the first discarded start
+  always @(posedge clk) begin
+    if (item_late_owe) begin
+      owed_high_reg     <= prev_high_reg;
+      owed_high_dec_reg <= prev_high_dec_reg;
+      owed_high_inc_reg <= prev_high_inc_reg;
+      owed_low_reg      <= prev_low_reg;
+      owed_locked_reg   <= prev_locked_reg;
+    end
+  end
+
+  // A start delivered a cycle late keeps the time of its own word, and a
+  // start that waited or the event of discarded starts takes its saved one.
+  always @(posedge clk) begin
+    if (item_late_line) begin
+      item_high_reg     <= owed_high_reg;
+      item_high_dec_reg <= owed_high_dec_reg;
+      item_high_inc_reg <= owed_high_inc_reg;
+      item_low_reg      <= owed_low_reg;
+      item_locked_reg   <= owed_locked_reg;
+    end else if (item_late_start && item_late_waited) begin
+      item_high_reg     <= saved_high_reg;
+      item_high_dec_reg <= saved_high_dec_reg;
+      item_high_inc_reg <= saved_high_inc_reg;
+      item_low_reg      <= saved_low_reg;
+      item_locked_reg   <= saved_locked_reg;
+    end else if (!item_late_start) begin
       item_high_reg     <= prev_high_reg;
       item_high_dec_reg <= prev_high_dec_reg;
       item_high_inc_reg <= prev_high_inc_reg;
