@@ -337,7 +337,9 @@ Target                          What it checks
                                 timer, a window) across a step of -3 us with frames
                                 in flight, which moves the gates' phase by 1 us;
                                 every firing, edge and TRIGGER record against the
-                                trigger model with the gates on PTP time
+                                trigger model with the gates on PTP time, and the
+                                gate bits and time left of every frame record
+                                against the gate schedule of the analysis model
 ``test-trig-stop``              triggered stop with the post-trigger count ending
                                 across buffer boundaries, STOPPED and drops after it
 ``test-trig-stop-axierr``       triggered stop with an AXI error in flight
@@ -398,17 +400,26 @@ Target                          What it checks
 ``test-anl-reset-port``         a reset of port 0 alone 250 ns into an express frame,
                                 with a start fragment of another stream open there,
                                 its continuation in the first word after the reset,
-                                and replicas of stream 1 on ports 0 and 2 and of
-                                stream 2 on ports 1 and 3 at line rate; every frame
-                                record of ports 1 to 3 once at its time and their
-                                end event counters against the model, the port 0
-                                mPackets each once with distinct SEQ, the cut one
-                                truncated with CHECK 3, the continuation with PT_SEQ
-                                and no FRAME_END, ABANDONED and CONT_NO_OPEN once,
-                                FRER counters of all three streams
-                                against the model, and two sequencers on duplicates
-                                of ports 1 and 3, armed in and after the reset, on
-                                time in their exact cycles
+                                replicas of stream 1 on ports 0 and 2 and of
+                                stream 2 on ports 1 and 3 at line rate, and a gate
+                                list closing classes 1 to 3 running on ports 0 and 1;
+                                every frame record of ports 1 to 3 once at its time
+                                and their end event counters against the model, the
+                                port 0 mPackets each once with distinct SEQ, the cut
+                                one truncated with CHECK 3, the continuation with
+                                PT_SEQ and no FRAME_END, ABANDONED and CONT_NO_OPEN
+                                once, FRER counters of all three streams against the
+                                model, both gate lists still running and the gate
+                                bits and time left of every frame record against the
+                                gate schedule, and two sequencers on duplicates of
+                                ports 1 and 3, armed in and after the reset, on time
+                                in their exact cycles
+``test-anl-reset-port-1``       the same with port 1 reset, port 3 carrying stream 1,
+                                ports 0 and 2 stream 2 and the lists on ports 1 and 0
+``test-anl-reset-port-2``       the same with port 2 reset, port 0 carrying stream 1,
+                                ports 1 and 3 stream 2 and the lists on ports 2 and 3
+``test-anl-reset-port-3``       the same with port 3 reset, port 1 carrying stream 1,
+                                ports 0 and 2 stream 2 and the lists on ports 3 and 2
 ``test-anl-reset-port-word7``   the same with the continuation's ``/S/`` in lane 3 of
                                 the seventh word after the reset's release, where
                                 the ordinary placement puts it

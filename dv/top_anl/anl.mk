@@ -3,7 +3,8 @@
 # =============================================================================
 
 ANL_FILES := dv/top_anl/files.f
-ANL_MODEL := dv/model/isl_frer_model.c dv/model/isl_corr_model.c dv/model/isl_stats_model.c
+ANL_MODEL := dv/model/isl_frer_model.c dv/model/isl_corr_model.c dv/model/isl_stats_model.c \
+             dv/model/isl_anl_model.c dv/model/isl_gate_record.c
 ANL_REGS  := $(BUILD)/top_anl/sw/isl_tsn_regs.svh
 
 $(ANL_REGS): sw/isl_tsn_regs.h dv/scripts/regs2svh.py
@@ -15,7 +16,8 @@ anl_run = mkdir -p $(BUILD)/top_anl/$(or $(4),$(1)) && $(SIM_RUN) $(BUILD)/top_a
 
 ANL_TESTS := test-anl-selftest test-anl-frer test-anl-frer-trig test-anl-stats test-anl-corr \
              test-anl-sid test-anl-sid-full test-anl-reset-core test-anl-reset-port \
-             test-anl-reset-port-word7 test-anl-step-all
+             test-anl-reset-port-word7 test-anl-reset-port-1 test-anl-reset-port-2 \
+             test-anl-reset-port-3 test-anl-step-all
 
 .PHONY: $(ANL_TESTS) test-anl
 
@@ -54,6 +56,16 @@ test-anl-reset-port:
 # word, where the ordinary placement puts it
 test-anl-reset-port-word7:
 	$(call anl_run,reset_port,59,+cont_word=7 +cont_lane=3,reset_port_word7)
+
+# Ports 1 to 3 reset alone, each with its partner carrying stream 1
+test-anl-reset-port-1:
+	$(call anl_run,reset_port,60,+reset_port=1,reset_port_1)
+
+test-anl-reset-port-2:
+	$(call anl_run,reset_port,61,+reset_port=2,reset_port_2)
+
+test-anl-reset-port-3:
+	$(call anl_run,reset_port,62,+reset_port=3,reset_port_3)
 
 test-anl-step-all:
 	$(call anl_run,step_all,58,)

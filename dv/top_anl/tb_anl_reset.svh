@@ -328,15 +328,24 @@
   // ---------------------------------------------------------------------------
   // Port reset alone with FRER streams active on the port
   // ---------------------------------------------------------------------------
-  localparam int RP_PORT  = 0;
   localparam int RP_SLOTS = 2200;
   localparam int RP_STOP  = 360;
 
-  // Sequencers 0 and 1 fire 100 ns after a FRER duplicate on ports 1 or 3
+  // The reset port and its partner carry stream 1, the other pair stream 2
+  int reset_port = 0;
+  int gate_ports[2];
+
+  function automatic bit other_pair(int port);
+    return port == (reset_port ^ 1) || port == (reset_port ^ 3);
+  endfunction
+
+  // Sequencers 0 and 1 fire 100 ns after a FRER duplicate on the other pair
   task automatic reset_port_settings();
+    bit [PORTS-1:0] ports = 0;
+    for (int p = 0; p < PORTS; p++) ports[p] = other_pair(p);
     for (int q = 0; q < 2; q++) begin
       reg_write(`SW_ISL_TRG_MATCH(q, 0), `SW_ISL_TRG_MATCH_CLASS(`SW_ISL_TRG_CLASS_FRER) |
-                                         `SW_ISL_TRG_MATCH_PORTS(4'hA) |
+                                         `SW_ISL_TRG_MATCH_PORTS(ports) |
                                          `SW_ISL_TRG_MATCH_MASK(1));
       reg_write(`SW_ISL_TRG_COUNT(q, 0), 1);
       reg_write(`SW_ISL_TRG_CTRL(q), `SW_ISL_TRG_CTRL_LAST(0));
@@ -345,7 +354,7 @@
   endtask
 
   // A firing of sequencer q armed at arm_ns against the model's duplicates on
-  // ports 1 and 3, with its edge in the first cycle at or after its fire time
+  // the other pair, with its edge in the first cycle at or after its fire time
   task automatic reset_port_firing(int q, real arm_ns);
     int records[$];
     record_t r;
@@ -363,9 +372,9 @@
     event_rtl = real'(r.word[1]) + real'(r.word[0][63:48]) / 65536.0;
     fire = real'(r.word[2]) + real'(r.word[0][63:48]) / 65536.0;
     index = isl_frer_verdict_near(event_rtl, 0.5, 1);
-    check(index >= 0 && (isl_frame_port(index) == 1 || isl_frame_port(index) == 3),
-          $sformatf("sequencer %0d: event at %0.3f ns is no duplicate of ports 1 or 3 in the model",
-                    q, event_rtl));
+    check(index >= 0 && other_pair(isl_frame_port(index)),
+          $sformatf("sequencer %0d: event at %0.3f ns is no duplicate of ports %0d or %0d in the model",
+                    q, event_rtl, reset_port ^ 1, reset_port ^ 3));
     check(event_rtl > arm_ns - 140.0 && event_rtl < arm_ns + 60.0,
           $sformatf("sequencer %0d: event at %0.3f ns, armed at %0.3f ns, duplicates every %0.1f ns",
                     q, event_rtl, arm_ns, GRID_NS));
@@ -377,11 +386,43 @@
                     q, pulse_edge[q][0], fire));
   endtask
 
-  // Stream 2 on ports 1 and 3 and stream 1 on ports 0 and 2, replicas at line
-  // rate. Port 0 stops before its reset, with a start fragment of stream 3
-  // open and an express frame cut by the reset; the continuation starts in
-  // the first word after the reset, and stream 1 comes back on port 0 once
-  // its time is locked again.
+  // Classes 1 to 3 closed for the last 700 ns of every 2,000 ns cycle, on the
+  // reset port and on one port of the other pair, running from start_ns
+  localparam real RP_CYCLE_NS = 2000.0;
+  localparam real RP_OPEN_NS  = 1300.0;
+
+  task automatic reset_port_gates(output longint start_ns);
+    gate_list_t list;
+    int unsigned earlier;
+    int unsigned value;
+    start_ns = longint'($ceil((now_ns() + 20000.0) / RP_CYCLE_NS)) * longint'(RP_CYCLE_NS);
+    list.entries = 2;
+    list.gates = '{8'hFF, 8'hF1};
+    list.interval = '{int'(RP_OPEN_NS), int'(RP_CYCLE_NS - RP_OPEN_NS)};
+    list.cycle = int'(RP_CYCLE_NS);
+    list.extension = 0;
+    list.base = start_ns;
+    foreach (gate_ports[i]) begin
+      int p = gate_ports[i];
+      real commit_ns;
+      gate_write(p, list);
+      commit_ns = now_ns();
+      gate_go(p, start_ns, earlier, value);
+      check((value & `SW_ISL_GM_STATUS_PENDING) != 0 && (value & `SW_ISL_GM_STATUS_REFUSED) == 0,
+            $sformatf("gate commit on port %0d: STATUS %h", p, value));
+      isl_rec_gate_entry(p, 0, 8'hFF, RP_OPEN_NS);
+      isl_rec_gate_entry(p, 1, 8'hF1, RP_CYCLE_NS - RP_OPEN_NS);
+      isl_rec_gate_commit(p, 2, RP_CYCLE_NS, 0.0, real'(start_ns), real'(start_ns), commit_ns,
+                          now_ns());
+    end
+  endtask
+
+  // Stream 2 on the other pair and stream 1 on the reset port and its
+  // partner, replicas at line rate, with a gate list on the reset port and on
+  // one port of the other pair. The reset port stops before its reset, with
+  // a start fragment of stream 3 open and an express frame cut by the reset;
+  // the continuation starts in the first word after the reset, and stream 1
+  // comes back on the reset port once its time is locked again.
   task automatic test_reset_port();
     real t0;
     real cut_ns;
@@ -399,8 +440,9 @@
     int cont_seen;
     bit seq_seen[longint];
     int unsigned value;
-    int unsigned locked = 1 << (`SW_ISL_STATUS_PORT_LOCKED_SHIFT + RP_PORT);
+    int unsigned locked;
     int unsigned pt_before[2];
+    longint gate_start;
     longint unsigned wide;
     mpacket_t frame_a;
     mpacket_t cut;
@@ -409,29 +451,33 @@
 
     void'($value$plusargs("cont_word=%d", cont_word));
     void'($value$plusargs("cont_lane=%d", cont_lane));
+    void'($value$plusargs("reset_port=%d", reset_port));
+    gate_ports = '{reset_port, reset_port ^ 1};
+    locked = 1 << (`SW_ISL_STATUS_PORT_LOCKED_SHIFT + reset_port);
     bring_up();
     sid_streams(1, 3, 4'hF);
     for (int s = 1; s <= 3; s++) frer_command(`SW_ISL_FRER_CMD_CLEAR, s);
-    reg_read(`SW_ISL_PT_CNT(RP_PORT, `SW_ISL_PT_CNT_ABANDONED), pt_before[0]);
-    reg_read(`SW_ISL_PT_CNT(RP_PORT, `SW_ISL_PT_CNT_CONT_NO_OPEN), pt_before[1]);
+    reg_read(`SW_ISL_PT_CNT(reset_port, `SW_ISL_PT_CNT_ABANDONED), pt_before[0]);
+    reg_read(`SW_ISL_PT_CNT(reset_port, `SW_ISL_PT_CNT_CONT_NO_OPEN), pt_before[1]);
+    reset_port_gates(gate_start);
 
-    t0 = now_ns() + 3000.0;
+    t0 = real'(gate_start) + 200.0;
     grid_t0 = t0;
     grid_skew = '{0.0, 0.0, 0.0, 0.0};
     for (int k = 0; k < RP_SLOTS; k++) begin
-      void'(grid_put(1, k, stream_frame(2, 3000 + k)));
-      void'(grid_put(3, k, stream_frame(2, 3000 + k)));
-      void'(grid_put(2, k, stream_frame(1, 100 + k)));
-      if (k < RP_STOP) void'(grid_put(RP_PORT, k, stream_frame(1, 100 + k)));
+      void'(grid_put(reset_port ^ 1, k, stream_frame(2, 3000 + k)));
+      void'(grid_put(reset_port ^ 3, k, stream_frame(2, 3000 + k)));
+      void'(grid_put(reset_port ^ 2, k, stream_frame(1, 100 + k)));
+      if (k < RP_STOP) void'(grid_put(reset_port, k, stream_frame(1, 100 + k)));
     end
     frame_a = stream_frame(3, 500, 0.0, 600);
     frame_a.kind = MP_START;
     frame_a.final_fragment = 0;
     frame_a.hi = 200;
     frame_a.at_ns = t0 + real'(RP_STOP + 2) * GRID_NS;
-    id_start = queue_job(RP_PORT, frame_a);
+    id_start = queue_job(reset_port, frame_a);
     cut = express(1518, 0, 0, 0, 0, 0);
-    id_cut = queue_job(RP_PORT, cut);
+    id_cut = queue_job(reset_port, cut);
     start_traffic();
 
     // Reset asserted 250 ns into the express frame, held for 120 receive cycles
@@ -439,27 +485,27 @@
     cut_ns = sent_first_ns[id_cut] + 250.0;
     cut_index = sent_index[id_cut];
     wait_until_ns(cut_ns);
-    @(posedge rx_clk[RP_PORT]);
-    rx_rst_n[RP_PORT] <= 1'b0;
+    @(posedge rx_clk[reset_port]);
+    rx_rst_n[reset_port] <= 1'b0;
     reg_write(TRG_ARM, 1);
     arm_ns[0] = last_write_ack_ns;
-    repeat (120) @(posedge rx_clk[RP_PORT]);
-    rx_rst_n[RP_PORT] <= 1'b1;
+    repeat (120) @(posedge rx_clk[reset_port]);
+    rx_rst_n[reset_port] <= 1'b1;
 
     // The receive side is released at the third edge, so the word at the
     // fourth edge is the first that it takes. A plusarg moves the
     // continuation's /S/ to a later word and lane.
-    first_word = pcs_word_index(RP_PORT) + cont_word;
+    first_word = pcs_word_index(reset_port) + cont_word;
     isl_frame_truncate(cut_index, cut_ns);
-    isl_frame_port_reset(RP_PORT);
+    isl_frame_port_reset(reset_port);
     frame_a.kind = MP_CONT;
     frame_a.frag = 0;
     frame_a.final_fragment = 1;
     frame_a.lo = 200;
     frame_a.hi = frame_a.frame.size();
-    frame_a.at_ns = mono_ns(pcs_slot_time(RP_PORT, 8 * first_word + cont_lane + 8));
+    frame_a.at_ns = mono_ns(pcs_slot_time(reset_port, 8 * first_word + cont_lane + 8));
     frame_a.exact = 1;
-    id_cont = queue_job(RP_PORT, frame_a);
+    id_cont = queue_job(reset_port, frame_a);
     reg_write(TRG_ARM, 2);
     arm_ns[1] = last_write_ack_ns;
 
@@ -474,12 +520,12 @@
       reg_read(`SW_ISL_STATUS, value);
     end while ((value & locked) == 0 && now_ns() < cut_ns + 60000.0);
     check((value & locked) != 0, $sformatf("port %0d not locked again 60 us after its reset, STATUS %h",
-                                          RP_PORT, value));
+                                          reset_port, value));
     relock_slot = int'((now_ns() - t0) / GRID_NS) + 40;
     check(relock_slot < RP_SLOTS - 200, $sformatf("stimulus: port %0d locked at slot %0d of %0d",
-                                                  RP_PORT, relock_slot, RP_SLOTS));
+                                                  reset_port, relock_slot, RP_SLOTS));
     for (int k = relock_slot; k < RP_SLOTS; k++)
-      void'(grid_put(RP_PORT, k, stream_frame(1, 100 + k)));
+      void'(grid_put(reset_port, k, stream_frame(1, 100 + k)));
 
     // Past the buffer close timer, so every record is in the ring
     drain_ports(8000.0);
@@ -506,7 +552,11 @@
       if (r.word[0][19:16] != `ISL_REC_FRAME) continue;
       p = int'(r.word[0][21:20]);
       t = real'(r.word[1]) + real'(r.word[0][63:48]) / 65536.0;
-      if (p == RP_PORT) begin
+      if (!r.word[2][28])
+        check(other_pair(p) ? r.word[3][31:29] == 2 :
+              p != reset_port ? r.word[3][31:29] == 1 : r.word[3][31:29] inside {0, 1, 3},
+              $sformatf("port %0d record at %0.3f ns: class %0d", p, t, r.word[3][31:29]));
+      if (p == reset_port) begin
         checks++;
         if (seq_seen.exists(r.word[2][63:32]))
           error($sformatf("port %0d: two records with SEQ %0d", p, r.word[2][63:32]));
@@ -542,11 +592,11 @@
     for (int p = 0; p < PORTS; p++)
       check(seen[p] == mpackets_sent[p], $sformatf("port %0d: %0d FRAME records, %0d mPackets sent",
                                                    p, seen[p], mpackets_sent[p]));
-    check(trunc_seen == 1, $sformatf("port %0d: %0d truncated records for one cut mPacket", RP_PORT,
+    check(trunc_seen == 1, $sformatf("port %0d: %0d truncated records for one cut mPacket", reset_port,
                                      trunc_seen));
     check(start_seen == 1 && cont_seen == 1,
           $sformatf("port %0d: %0d start fragment and %0d continuation records, one of each sent",
-                    RP_PORT, start_seen, cont_seen));
+                    reset_port, start_seen, cont_seen));
 
     // End events: the other ports' counters as the model gives them, the
     // reset port's mPackets and truncations counted once
@@ -554,30 +604,43 @@
     for (int row = 0; row < 128; row++) begin
       int p = (row < 64) ? row / 16 : (row - 64) / 16;
       longint unsigned want = isl_stats_expect(row, 0);
-      if (p == RP_PORT) continue;
+      if (p == reset_port) continue;
       stats_read(row, 0, wide);
       checks++;
       check(wide == want, $sformatf("statistics row %0d (port %0d) %0d, model %0d (section 21.2)",
                                     row, p, wide, want));
     end
-    stats_read(16 * RP_PORT + 2, 0, wide);
-    check(wide == mpackets_sent[RP_PORT], $sformatf("port %0d MPACKETS %0d, %0d sent", RP_PORT,
-                                                   wide, mpackets_sent[RP_PORT]));
-    stats_read(16 * RP_PORT + 10, 0, wide);
-    check(wide == 1, $sformatf("port %0d TRUNC %0d", RP_PORT, wide));
-    reg_read(`SW_ISL_PT_CNT(RP_PORT, `SW_ISL_PT_CNT_ABANDONED), value);
+    stats_read(16 * reset_port + 2, 0, wide);
+    check(wide == mpackets_sent[reset_port], $sformatf("port %0d MPACKETS %0d, %0d sent", reset_port,
+                                                   wide, mpackets_sent[reset_port]));
+    stats_read(16 * reset_port + 10, 0, wide);
+    check(wide == 1, $sformatf("port %0d TRUNC %0d", reset_port, wide));
+    reg_read(`SW_ISL_PT_CNT(reset_port, `SW_ISL_PT_CNT_ABANDONED), value);
     check(value - pt_before[0] == 1, $sformatf("port %0d: ABANDONED rose by %0d (section 17.10)",
-                                               RP_PORT, value - pt_before[0]));
-    reg_read(`SW_ISL_PT_CNT(RP_PORT, `SW_ISL_PT_CNT_CONT_NO_OPEN), value);
+                                               reset_port, value - pt_before[0]));
+    reg_read(`SW_ISL_PT_CNT(reset_port, `SW_ISL_PT_CNT_CONT_NO_OPEN), value);
     check(value - pt_before[1] == 1, $sformatf("port %0d: CONT_NO_OPEN rose by %0d (section 17.10)",
-                                               RP_PORT, value - pt_before[1]));
+                                               reset_port, value - pt_before[1]));
+
+    // Gate lists still running, and the gate bits of every record
+    foreach (gate_ports[i]) begin
+      reg_read(`SW_ISL_GM_BASE(gate_ports[i]) + `SW_ISL_GM_STATUS, value);
+      check((value & `SW_ISL_GM_STATUS_RUNNING) != 0,
+            $sformatf("gate list of port %0d not running after the reset of port %0d, STATUS %h",
+                      gate_ports[i], reset_port, value));
+    end
+    check_gate_bits(real'(gate_start));
+    foreach (gate_ports[i])
+      check(gate_closed_seen[gate_ports[i]] > 20 && gate_guard_seen[gate_ports[i]] > 5,
+            $sformatf("stimulus: port %0d has %0d closed and %0d guard records", gate_ports[i],
+                      gate_closed_seen[gate_ports[i]], gate_guard_seen[gate_ports[i]]));
 
     // Triggers on the other ports, one armed in the reset and one after it
     for (int q = 0; q < 2; q++) reset_port_firing(q, arm_ns[q]);
     for (int q = 2; q < SEQS; q++)
       check(pulse_edge[q].size() == 0, $sformatf("trig_out[%0d] pulsed without an arm", q));
     $display("MEASURE %s: %0d analyzed frame ends, port %0d locked again %0.1f us after its reset, %0d records",
-             test_name, analyzed, RP_PORT, (t0 + relock_slot * GRID_NS - cut_ns) / 1000.0,
+             test_name, analyzed, reset_port, (t0 + relock_slot * GRID_NS - cut_ns) / 1000.0,
              ring.size());
     finish_test(500);
   endtask

@@ -439,14 +439,20 @@
     list.base = start_ns;
     for (int p = 0; p < PORTS; p++)
       if (ports[p]) begin
+        real commit_ns;
         gate_on[p] = 1;
         gate_write(p, list);
+        commit_ns = now_ns();
         gate_go(p, start_ns, earlier, value);
         check((value & `SW_ISL_GM_STATUS_PENDING) != 0 && (value & `SW_ISL_GM_STATUS_REFUSED) == 0,
               $sformatf("gate commit on port %0d: STATUS %h", p, value));
         isl_trig_gate_list(p, gate_anchor_ns, cycle_ns);
         isl_trig_gate_entry(p, 32'hFF, close_ns);
         isl_trig_gate_entry(p, 32'hFE, cycle_ns - close_ns);
+        isl_rec_gate_entry(p, 0, 32'hFF, close_ns);
+        isl_rec_gate_entry(p, 1, 32'hFE, cycle_ns - close_ns);
+        isl_rec_gate_commit(p, 2, cycle_ns, 0.0, real'(start_ns), real'(start_ns), commit_ns,
+                            now_ns());
       end
     wait_until_ns(gate_anchor_ns + 200.0);
     reg_read(gm_addr(port, `SW_ISL_GM_STATUS), value);

@@ -8,6 +8,7 @@
     int unsigned value;
     int unsigned want = 0;
     isl_trig_init(verbose);
+    isl_rec_gate_reset();
     for (int p = 0; p < PORTS; p++) begin
       reg_write(`SW_ISL_PORT_MAX_LEN(p), 9216);
       reg_write(`SW_ISL_PORT_SNAP_LEN(p), 128);

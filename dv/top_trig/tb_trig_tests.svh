@@ -536,9 +536,11 @@
     int gate_fires = 0;
     int frer_fires = 0;
     real step_at;
+    real request_ns;
     real marker_at;
     int id;
     int prior[SEQS];
+    int after_step[PORTS];
     void'($value$plusargs("rounds=%d", rounds));
     seq_simple(0, CLASS_GATE, 4'hC, GK_CLOSED, 100, 1, ON_TIME, "closed gate");
     seq_simple(1, CLASS_FRER, 4'hF, FV_OOO | FV_ROGUE, 100, 2, ON_TIME, "FRER order, rogue");
@@ -562,8 +564,10 @@
     // gates close 1 us earlier than the old phase would give
     step_at = gate_anchor_ns + 2000.0 * $ceil((now_ns() + 16000.0 - gate_anchor_ns) / 2000.0) +
               200.0;
+    request_ns = now_ns();
     schedule_step(step_at, STEP_GATE_OFFSET, 0);
     isl_trig_step(step_at, real'(STEP_GATE_OFFSET));
+    isl_rec_gate_step(step_at, real'(STEP_GATE_OFFSET), request_ns);
     gate_step_at_ns = step_at;
     gate_step_offset_ns = real'(STEP_GATE_OFFSET);
 
@@ -618,6 +622,17 @@
     check(pulses[2].size() == 1 && pulses[3].size() == 0,
           $sformatf("stimulus: the timer sequencer fired %0d times, the window sequencer %0d times",
                     pulses[2].size(), pulses[3].size()));
+
+    // Gate bits of every record, and closed and guard cases on both gated
+    // ports after the step
+    check_gate_bits();
+    foreach (ring[i])
+      if (record_type(ring[i]) == `ISL_REC_FRAME && record_mono(ring[i]) > step_at + 100.0)
+        after_step[ring[i].word[0][21:20]]++;
+    for (int p = 2; p < PORTS; p++)
+      check(gate_closed_seen[p] > 0 && gate_guard_seen[p] > 0 && after_step[p] > 100,
+            $sformatf("stimulus: port %0d has %0d closed and %0d guard records, %0d after the step",
+                      p, gate_closed_seen[p], gate_guard_seen[p], after_step[p]));
     $display("MEASURE %s: %0d closed-gate and %0d FRER firings around a step of %0d ns at %0.1f ns",
              test_name, gate_fires, frer_fires, STEP_GATE_OFFSET, step_at);
   endtask

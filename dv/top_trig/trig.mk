@@ -3,7 +3,8 @@
 # =============================================================================
 
 TRIG_FILES := dv/top_trig/files.f
-TRIG_MODEL := dv/model/isl_trig_model.c dv/model/isl_frer_model.c
+TRIG_MODEL := dv/model/isl_trig_model.c dv/model/isl_frer_model.c dv/model/isl_anl_model.c \
+              dv/model/isl_gate_record.c
 TRIG_REGS  := $(BUILD)/top_trig/sw/isl_tsn_regs.svh
 
 $(TRIG_REGS): sw/isl_tsn_regs.h dv/scripts/regs2svh.py
