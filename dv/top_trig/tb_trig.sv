@@ -448,6 +448,15 @@ module tb_trig;
   // Offset of each epoch, for monotonic times of ring records
   longint epoch_offset[16];
 
+  // Steps of the test: monotonic instant and the whole offset from it on
+  real    step_instants[$];
+  longint step_offsets[$];
+
+  // The event epoch and delay of TRIGGER records (word 3) are checked only
+  // where a test sets epoch_fields
+  bit     epoch_fields;
+  int     walks_checked;
+
   function automatic real record_mono(record_t r);
     return real'(longint'(r.word[1]) - epoch_offset[r.word[0][25:22]]) +
            real'(r.word[0][63:48]) / 65536.0;
@@ -491,6 +500,7 @@ module tb_trig;
         check(r.word[3][0] == f.late, $sformatf("TRIGGER of sequencer %0d, firing %0d: late bit %0d, trig_out %s",
                                                 q, seen[q], r.word[3][0],
                                                 f.late ? "late" : "on time"));
+        if (epoch_fields) check_trigger_epoch(i, q);
 
         // An edge on time lies in the first cycle whose core time is at or
         // after the fire time that the record gives
@@ -667,6 +677,8 @@ module tb_trig;
 
 `include "tb_trig_reset.svh"
 
+`include "tb_trig_step.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ontime";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -689,6 +701,7 @@ module tb_trig;
       "stop_axierr": test_stop(1);
       "latcomp":   test_latcomp();
       "reset_core": test_reset_core();
+      "step_fire": test_step_fire();
       default:     $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(100);

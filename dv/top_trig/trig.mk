@@ -18,7 +18,7 @@ TRIG_TESTS := test-trig-selftest test-trig-ontime test-trig-latency test-trig-mi
               test-trig-window test-trig-tin test-trig-late test-trig-step test-trig-step-gate \
               test-trig-stop \
               test-trig-stop-axierr test-trig-latcomp-lane test-trig-latcomp-marker \
-              test-trig-reset-core
+              test-trig-reset-core test-trig-step-fire
 
 .PHONY: $(TRIG_TESTS) test-trig
 
@@ -69,3 +69,6 @@ test-trig-latcomp-marker:
 
 test-trig-reset-core:
 	$(call trig_run,reset_core,42,)
+
+test-trig-step-fire:
+	$(call trig_run,step_fire,44,)
