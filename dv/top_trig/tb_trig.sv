@@ -679,6 +679,8 @@ module tb_trig;
 
 `include "tb_trig_step.svh"
 
+`include "tb_trig_edge.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ontime";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -702,6 +704,7 @@ module tb_trig;
       "latcomp":   test_latcomp();
       "reset_core": test_reset_core();
       "step_fire": test_step_fire();
+      "edge_increment": test_edge_increment();
       default:     $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(100);

@@ -18,7 +18,7 @@ TRIG_TESTS := test-trig-selftest test-trig-ontime test-trig-latency test-trig-mi
               test-trig-window test-trig-tin test-trig-late test-trig-step test-trig-step-gate \
               test-trig-stop \
               test-trig-stop-axierr test-trig-latcomp-lane test-trig-latcomp-marker \
-              test-trig-reset-core test-trig-step-fire
+              test-trig-reset-core test-trig-step-fire test-trig-edge-increment
 
 .PHONY: $(TRIG_TESTS) test-trig
 
@@ -72,3 +72,6 @@ test-trig-reset-core:
 
 test-trig-step-fire:
 	$(call trig_run,step_fire,44,)
+
+test-trig-edge-increment:
+	$(call trig_run,edge_increment,45,)
