@@ -149,6 +149,14 @@
       reg_read64(`SW_ISL_CORR_STAT_LIVE(0, k), wide);
       check(wide == 0 || k == 2, $sformatf("%s: pair 0 statistic %0d is %0d", what, k, wide));
     end
+    for (int b = 0; b < 1026; b++) begin
+      reg_write(`SW_ISL_CORR_HIST_INDEX, b);
+      reg_read(`SW_ISL_CORR_HIST_DATA, value);
+      if (value != 0 && nonzero++ < 8) error($sformatf("%s: pair 0 bin %0d holds %0d", what, b, value));
+      checks++;
+    end
+    reg_read(`SW_ISL_FRER_OVERFLOW, value);
+    check(value == 0, $sformatf("%s: FRER OVERFLOW %0d", what, value));
     reg_read(TRG_STATUS, value);
     check(value == 0, $sformatf("%s: trigger STATUS %h, a sequencer armed before the reset", what,
                                 value));
@@ -168,6 +176,60 @@
       reg_read(`SW_ISL_PK_RECORDS + 4 * k, value);
       check(value == 0, $sformatf("%s: packer counter %0d is %0d", what, k, value));
     end
+  endtask
+
+  // Every trigger and event lane register at its reset value, read before
+  // any event after the reset (section 19.4)
+  task automatic trigger_reset_values(string what);
+    int unsigned address[$];
+    int unsigned reset_value[$];
+    int unsigned value;
+    address = '{`SW_ISL_TRG_STATUS, `SW_ISL_TRG_FIRES, `SW_ISL_TRG_LATE, `SW_ISL_TRG_LAT_MAX,
+                `SW_ISL_TRG_POST_COUNT, `SW_ISL_EVL_LATE, `SW_ISL_EVL_DROPS};
+    reset_value = '{0, 0, 0, 0, 0, 0, 0};
+    for (int i = 0; i < 4; i++) begin
+      address.push_back(`SW_ISL_TIN_COUNT(i));
+      reset_value.push_back(0);
+    end
+    for (int q = 0; q < SEQS; q++) begin
+      address = {address, `SW_ISL_TRG_CTRL(q), `SW_ISL_TRG_DELAY(q), `SW_ISL_TRG_WIDTH(q),
+                 `SW_ISL_TRG_STATE(q), `SW_ISL_TRG_EVENT_LO(q), `SW_ISL_TRG_EVENT_HI(q),
+                 `SW_ISL_TRG_FIRE_LO(q), `SW_ISL_TRG_FIRE_HI(q), `SW_ISL_TRG_FIRE_FRAC(q)};
+      reset_value = {reset_value, 0, 100, 16, 0, 0, 0, 0, 0, 0};
+      for (int s = 0; s < `SW_ISL_TRG_STAGES; s++) begin
+        address = {address, `SW_ISL_TRG_MATCH(q, s), `SW_ISL_TRG_COUNT(q, s),
+                   `SW_ISL_TRG_TIME(q, s), `SW_ISL_TRG_SCTRL(q, s)};
+        reset_value = {reset_value, 0, 1, 0, 0};
+      end
+    end
+    foreach (address[i]) begin
+      reg_read(address[i], value);
+      check(value == reset_value[i], $sformatf("%s: register %h reads %h, reset value %h", what,
+                                          address[i], value, reset_value[i]));
+    end
+  endtask
+
+  // The first FRAME record of every port from ring index first on has SEQ 0,
+  // and each later one the next, because nothing is dropped and a disabled
+  // port takes no START entry
+  task automatic seq_from_zero(int first, string what);
+    longint next_seq[PORTS] = '{0, 0, 0, 0};
+    int records[PORTS] = '{0, 0, 0, 0};
+    int wrong = 0;
+    for (int i = first; i < ring.size(); i++) begin
+      int port;
+      if (ring[i].word[0][19:16] != `ISL_REC_FRAME) continue;
+      port = int'(ring[i].word[0][21:20]);
+      checks++;
+      if (ring[i].word[2][63:32] != next_seq[port] && wrong++ < 8)
+        error($sformatf("%s: port %0d record %0d has SEQ %0d, expected %0d (section 6.3)", what,
+                        port, records[port], ring[i].word[2][63:32], next_seq[port]));
+      next_seq[port] = ring[i].word[2][63:32] + 1;
+      records[port]++;
+    end
+    check(wrong == 0, $sformatf("%s: %0d records with an unexpected SEQ", what, wrong));
+    for (int p = 0; p < PORTS; p++)
+      check(records[p] > 0, $sformatf("%s: no record of port %0d", what, p));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -210,6 +272,8 @@
                                 pulse_edge[0].size(), pulse_edge[1].size()));
     reg_read(`SW_ISL_CORR_CNT(0, 8), value);
     check(value > 0, "no frame outstanding in the correlator at the reset");
+    reg_read(`SW_ISL_CORR_CNT(0, 3), value);
+    check(value > 0, "no correlator sample before the reset");
     $display("INFO reset_core: %0d frames outstanding in pair 0 at the reset", value);
     reg_read(`SW_ISL_FRER_FRAMES, value);
     check(value > 0, "FRER analyzed no frame before the reset");
@@ -255,6 +319,7 @@
     check(served, "read in the first cycle after the core reset was not accepted");
     check(s_axil_rdata == `SW_ISL_ID_VALUE, $sformatf("ID reads %h after the reset", s_axil_rdata));
     s_axil_rready <= 1'b0;
+    trigger_reset_values("right after the core reset");
 
     // Frames on every port while the port registers hold their reset values
     reset_grid(now_ns() + 1000.0, 100, 50000);
@@ -284,6 +349,7 @@
     sid_streams(1, 8, 4'hF);
     for (int s = 1; s <= 8; s++) frer_command(`SW_ISL_FRER_CMD_CLEAR, s);
     foreach (edges_before[q]) edges_before[q] = pulse_edge[q].size();
+    records_before = ring.size();
     t0 = now_ns() + 3000.0;
     reset_grid(t0, 900, 1000);
     snap_ns = t0 + 450.5 * GRID_NS;
@@ -320,6 +386,7 @@
     check(pulse_edge[1].size() == edges_before[1], "trig_out[1] pulsed without an arm after the reset");
     reg_read(`SW_ISL_TIN_COUNT(1), value);
     check(value == 3, $sformatf("TIN_COUNT1 %0d, three edges since the reset", value));
+    seq_from_zero(records_before, "after the core reset");
     $display("MEASURE %s: %0d analyzed frame ends after the reset, pair 0 %0d samples", test_name,
              analyzed, isl_corr_expect(0, CX_COUNT));
     finish_test(600);

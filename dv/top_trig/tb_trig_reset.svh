@@ -49,33 +49,113 @@
     repeat (400) @(posedge core_clk);
   endtask
 
+  // Every trigger and event lane register at its reset value, read before
+  // any event after a core reset (section 19.4)
+  task automatic trigger_reset_values(string what);
+    int unsigned address[$];
+    int unsigned reset_value[$];
+    int unsigned value;
+    address = '{TRG_STATUS, TRG_FIRES, TRG_LATE, TRG_LAT_MAX, TRG_POST, EVL_LATE, EVL_DROPS};
+    reset_value = '{0, 0, 0, 0, 0, 0, 0};
+    for (int i = 0; i < 4; i++) begin
+      address.push_back(TIN_COUNT0 + 4 * i);
+      reset_value.push_back(0);
+    end
+    for (int q = 0; q < SEQS; q++) begin
+      int unsigned offsets[9] = '{QR_CTRL, QR_DELAY, QR_WIDTH, QR_STATE, QR_EVENT_LO, QR_EVENT_HI,
+                                  QR_FIRE_LO, QR_FIRE_HI, QR_FIRE_FRAC};
+      int unsigned resets[9] = '{0, 100, 16, 0, 0, 0, 0, 0, 0};
+      foreach (offsets[k]) begin
+        address.push_back(seq_reg(q, offsets[k]));
+        reset_value.push_back(resets[k]);
+      end
+      for (int s = 0; s < STAGES; s++)
+        for (int k = 0; k < 4; k++) begin
+          address.push_back(stage_reg(q, s, 4 * k));
+          reset_value.push_back(k == 1 ? 1 : 0);
+        end
+    end
+    foreach (address[i]) begin
+      reg_read(address[i], value);
+      check(value == reset_value[i], $sformatf("%s: register %h reads %h, reset value %h", what,
+                                          address[i], value, reset_value[i]));
+    end
+  endtask
+
+  // The first FRAME record of every port after a core reset has SEQ 0, and
+  // each later one the next, because no mPacket is dropped and a disabled
+  // port takes no START entry
+  task automatic seq_from_zero(int first, string what);
+    longint next_seq[PORTS] = '{0, 0, 0, 0};
+    int records[PORTS] = '{0, 0, 0, 0};
+    int wrong = 0;
+    for (int i = first; i < ring.size(); i++) begin
+      int port;
+      if (record_type(ring[i]) != `ISL_REC_FRAME) continue;
+      port = int'(ring[i].word[0][21:20]);
+      checks++;
+      if (ring[i].word[2][63:32] != next_seq[port] && wrong++ < 8)
+        error($sformatf("%s: port %0d record %0d has SEQ %0d, expected %0d (section 6.3)", what,
+                        port, records[port], ring[i].word[2][63:32], next_seq[port]));
+      next_seq[port] = ring[i].word[2][63:32] + 1;
+      records[port]++;
+    end
+    check(wrong == 0, $sformatf("%s: %0d records with an unexpected SEQ", what, wrong));
+    for (int p = 0; p < PORTS; p++)
+      check(records[p] > 0, $sformatf("%s: no record of port %0d", what, p));
+  endtask
+
   // Sequencer 0 counts closed-gate events of port 1 towards 10,000, and
-  // sequencer 1 needs two edges of trig_in[1]. A core reset alone comes while
-  // both count, with events in the lane and a gate list running.
+  // sequencer 1 needs two edges of trig_in[1], sequencer 2 counts FRER
+  // duplicates of a stream bunched on four ports. A core reset alone comes
+  // while all three count, with events in the lane and FRER, a gate list
+  // running and a statistics snapshot scheduled.
   task automatic test_reset_core();
     int unsigned value;
     int edges[SEQS];
     bit served;
+    longint snap_ns;
 
     seq_simple(0, CLASS_GATE, 4'h2, GK_CLOSED, 100, 1, ON_TIME, "closed gate", 10000);
     seq_simple(1, CLASS_TIN, 4'h0, 4'h2, 100, 1, ON_TIME, "trigger input 1", 2);
+    seq_simple(2, CLASS_FRER, 4'hF, FV_DUPLICATE, 100, 1, ON_TIME, "FRER duplicates", 10000);
     bring_up();
+    stream_setup(1, 1);
+    reg_write(TRG_POST, 7);
     gate_setup(1, 2000.0, 1200.0);
     start_traffic(4'hF);
     wait_ns(2000.0);
-    arm(4'h3);
+    arm(4'h7);
     tin_pulse(4'h2);
-    wait_ns(8000.0);
+    snap_ns = longint'(now_ns()) + 30000;
+    reg_write(`SW_ISL_STATS_SNAP_NS, int'(snap_ns % 1000000000));
+    reg_write(`SW_ISL_STATS_SNAP_SEC_LO, int'(snap_ns / 1000000000));
+    reg_write(`SW_ISL_STATS_SNAP_SEC_HI, 0);
+    reg_write(`SW_ISL_STATS_CMD, `SW_ISL_STATS_CMD_ARM);
+    for (int n = 0; n < 20; n++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        mpacket_t m = stream_mpacket(1, 9000 + n);
+        m.at_ns = now_ns() + 300.0 + 0.96 * p;
+        void'(queue_special(p, m));
+      end
+      wait_ns(400.0);
+    end
 
     // State at the reset
     reg_read(seq_reg(0, QR_STATE), value);
     check(value[4], $sformatf("sequencer 0 STATE %h, not armed at the reset", value));
     reg_read(seq_reg(1, QR_STATE), value);
     check(value[4], $sformatf("sequencer 1 STATE %h, not armed at the reset", value));
+    reg_read(seq_reg(2, QR_STATE), value);
+    check(value[4], $sformatf("sequencer 2 STATE %h, not armed at the reset", value));
     reg_read(`SW_ISL_GM_BASE(1) + `SW_ISL_GM_STATUS, value);
     check((value & `SW_ISL_GM_STATUS_RUNNING) != 0, "gate list of port 1 not running at the reset");
+    reg_read(`SW_ISL_STATS_STATUS, value);
+    check(value[1:0] == 2'b11, $sformatf("statistics STATUS %h, snapshot not scheduled", value));
+    reg_read(`SW_ISL_FRER_FRAMES, value);
+    check(value > 40, $sformatf("FRER analyzed %0d frames before the reset", value));
     foreach (edges[q]) edges[q] = pulses[q].size();
-    check(edges[0] == 0 && edges[1] == 0, "a sequencer fired before the reset");
+    check(edges[0] == 0 && edges[1] == 0 && edges[2] == 0, "a sequencer fired before the reset");
 
     // Core reset alone with frames on every port. Bursts that have not
     // reached the pins are withdrawn, so no mPacket starts while the reset
@@ -83,11 +163,22 @@
     host_stop = 1;
     repeat (300) @(posedge core_clk);
     core_rst_n <= 1'b0;
-    for (int p = 0; p < PORTS; p++) background[p] = 0;
+    for (int p = 0; p < PORTS; p++) begin
+      background[p] = 0;
+      special[p].delete();
+    end
     void'(u_pcs0.withdraw_unstarted());
     void'(u_pcs1.withdraw_unstarted());
     void'(u_pcs2.withdraw_unstarted());
     void'(u_pcs3.withdraw_unstarted());
+
+    // An mPacket on port 0 at the pins in the first cycle after the reset
+    // ends, which the receiver does not take (section 3.2)
+    begin
+      mpacket_t first = express(64);
+      first.at_ns = now_ns() + 23.0 * PERIOD_NS;
+      void'(send_mpacket(0, first));
+    end
     repeat (20) @(posedge core_clk);
     core_rst_n <= 1'b1;
     core_release_fs = $realtime + 7.0 * CORE_PERIOD;
@@ -105,8 +196,11 @@
     check(s_axil_rdata == `SW_ISL_ID_VALUE, $sformatf("ID reads %h after the reset", s_axil_rdata));
     s_axil_rready <= 1'b0;
     ring.delete();
-    reg_read(TRG_LAT_MAX, value);
-    check(value == 0, $sformatf("LAT_MAX %0d right after the core reset", value));
+    trigger_reset_values("right after the core reset");
+    reg_read(`SW_ISL_STATS_STATUS, value);
+    check(value == 0, $sformatf("statistics STATUS %h after the core reset", value));
+    reg_read(`SW_ISL_FRER_FRAMES, value);
+    check(value == 0, $sformatf("FRER FRAMES %0d after the core reset", value));
 
     // The second edge of the pre-reset arm, and traffic on ports that hold
     // their reset values: nothing fires and nothing is counted
@@ -168,4 +262,12 @@
     check(pulses[1].size() == edges[1], "trig_out[1] pulsed with no arm after the reset");
     reg_read(TIN_COUNT0 + 4, value);
     check(value == 3, $sformatf("TIN_COUNT1 %0d, three edges since the reset", value));
+    check(pulses[2].size() == edges[2], "trig_out[2] pulsed with no arm after the reset");
+    seq_from_zero(0, "after the core reset");
+
+    // The snapshot armed before the reset never comes
+    wait_until_ns(real'(snap_ns) + 1000.0);
+    reg_read(`SW_ISL_STATS_STATUS, value);
+    check(value == 0, $sformatf("statistics STATUS %h past the snapshot time armed before the reset",
+                                value));
   endtask
