@@ -46,6 +46,20 @@ typedef struct {
 static int        role[PORTS];
 static int        role_pair[PORTS];
 static pair_cfg_t cfg[PAIRS];
+
+/* Settings taken by an apply and adopted from its key on (section 22.7) */
+#define APPLIES 16
+
+typedef struct {
+    double     key_ns;
+    int        role[PORTS];
+    int        role_pair[PORTS];
+    pair_cfg_t cfg[PAIRS];
+} settings_t;
+
+static settings_t reset_settings;
+static settings_t applied[APPLIES];
+static int        applied_total;
 static way_t      table[LANES][2][ROWS][WAYS];
 static uint64_t   count[PAIRS][11];
 static uint64_t   samples[PAIRS];
@@ -54,6 +68,7 @@ static uint64_t   minimum[PAIRS];
 static uint64_t   maximum[PAIRS];
 static uint32_t   bins[PAIRS][BINS];
 static double     bin_margin_ns;
+static double     bin_margin_latency_ns;
 static int        ambiguous;
 static int        peak_live;
 
@@ -67,6 +82,39 @@ void isl_corr_reset(void)
         cfg[q].base = 0;
         cfg[q].shift = 12;
     }
+    for (int p = 0; p < PORTS; p++) role_pair[p] = 0;
+    memcpy(reset_settings.role, role, sizeof role);
+    memcpy(reset_settings.role_pair, role_pair, sizeof role_pair);
+    memcpy(reset_settings.cfg, cfg, sizeof cfg);
+    applied_total = 0;
+}
+
+static void save_settings(settings_t *to)
+{
+    memcpy(to->role, role, sizeof role);
+    memcpy(to->role_pair, role_pair, sizeof role_pair);
+    memcpy(to->cfg, cfg, sizeof cfg);
+}
+
+static void load_settings(const settings_t *from)
+{
+    memcpy(role, from->role, sizeof role);
+    memcpy(role_pair, from->role_pair, sizeof role_pair);
+    memcpy(cfg, from->cfg, sizeof cfg);
+}
+
+/* The roles and pair settings given so far, adopted by the first event whose
+   time in ns is at or above the key. Without any apply the settings given
+   hold for the whole run. */
+void isl_corr_apply(long long key_ns)
+{
+    if (applied_total == APPLIES) {
+        fprintf(stderr, "correlator model: more than %d applies\n", APPLIES);
+        abort();
+    }
+    save_settings(&applied[applied_total]);
+    applied[applied_total].key_ns = (double)key_ns;
+    applied_total++;
 }
 
 void isl_corr_port(int port, int port_role, int pair)
@@ -159,7 +207,10 @@ static void sample(int pair, uint64_t latency)
         margin = (double)(inside < width - inside ? inside : width - inside) / 256.0;
         if (bin == 1025 && offset > 1024) margin = 1.0e9;
     }
-    if (margin < bin_margin_ns) bin_margin_ns = margin;
+    if (margin < bin_margin_ns) {
+        bin_margin_ns = margin;
+        bin_margin_latency_ns = (double)latency / 256.0;
+    }
     bins[pair][bin]++;
 }
 
@@ -286,6 +337,8 @@ static void operate(const isl_frame_t *f)
 int isl_corr_run(double end_ns)
 {
     int operations = 0;
+    int adopted = 0;
+    settings_t given;
     memset(table, 0, sizeof table);
     memset(count, 0, sizeof count);
     memset(bins, 0, sizeof bins);
@@ -296,10 +349,15 @@ int isl_corr_run(double end_ns)
     bin_margin_ns = 1.0e9;
     ambiguous = 0;
     peak_live = 0;
+    save_settings(&given);
+    if (applied_total) load_settings(&reset_settings);
     isl_lane_build();
     for (int i = 0; i < isl_lane_count(); i++) {
         const isl_frame_t *f = isl_frame_at(isl_lane_at(i));
-        int pair = role_pair[f->port];
+        int pair;
+        while (adopted < applied_total && floor(f->last_ns) >= applied[adopted].key_ns)
+            load_settings(&applied[adopted++]);
+        pair = role_pair[f->port];
         if (!f->frame_end || f->check != ISL_CHECK_FCS) continue;
         if (role[f->port] != 1 && role[f->port] != 2) continue;
         if (!pair_valid(pair) || !cfg[pair].enable) continue;
@@ -319,6 +377,7 @@ int isl_corr_run(double end_ns)
                         count[e->pair][ISL_CX_OUTSTANDING]++;
                     }
                 }
+    load_settings(&given);
     return operations;
 }
 
@@ -337,6 +396,7 @@ long long isl_corr_expect(int pair, int field)
 
 int isl_corr_bin(int pair, int bin) { return (int)bins[pair & 1][bin]; }
 double isl_corr_margin_ns(void) { return bin_margin_ns; }
+double isl_corr_margin_latency_ns(void) { return bin_margin_latency_ns; }
 int isl_corr_peak_live(void) { return peak_live; }
 int isl_corr_ambiguous(void) { return ambiguous; }
 

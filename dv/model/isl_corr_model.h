@@ -13,10 +13,12 @@ void      isl_corr_reset(void);
 void      isl_corr_port(int port, int role, int pair);
 void      isl_corr_pair(int pair, int enable, int method, int timeout, long long base,
                         int shift);
+void      isl_corr_apply(long long key_ns);
 int       isl_corr_run(double end_ns);
 long long isl_corr_expect(int pair, int field);
 int       isl_corr_bin(int pair, int bin);
 double    isl_corr_margin_ns(void);
+double    isl_corr_margin_latency_ns(void);
 int       isl_corr_peak_live(void);
 int       isl_corr_ambiguous(void);
 int       isl_corr_selftest(void);

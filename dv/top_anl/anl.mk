@@ -17,7 +17,8 @@ anl_run = mkdir -p $(BUILD)/top_anl/$(or $(4),$(1)) && $(SIM_RUN) $(BUILD)/top_a
 ANL_TESTS := test-anl-selftest test-anl-frer test-anl-frer-trig test-anl-stats test-anl-corr \
              test-anl-sid test-anl-sid-full test-anl-reset-core test-anl-reset-port \
              test-anl-reset-port-word7 test-anl-reset-port-1 test-anl-reset-port-2 \
-             test-anl-reset-port-3 test-anl-step-all
+             test-anl-reset-port-3 test-anl-step-all test-anl-roles \
+             test-anl-roles-early
 
 .PHONY: $(ANL_TESTS) test-anl
 
@@ -69,3 +70,10 @@ test-anl-reset-port-3:
 
 test-anl-step-all:
 	$(call anl_run,step_all,58,)
+
+test-anl-roles:
+	$(call anl_run,roles,63,)
+
+# The same with one frame on each pair right after the bring-up apply
+test-anl-roles-early:
+	$(call anl_run,roles,64,+early_frames,roles_early)

@@ -56,10 +56,12 @@ module tb_anl;
   import "DPI-C" function void isl_corr_port(int port, int role, int pair);
   import "DPI-C" function void isl_corr_pair(int pair, int enable, int method, int timeout,
                                              longint base, int shift);
+  import "DPI-C" function void isl_corr_apply(longint key_ns);
   import "DPI-C" function int isl_corr_run(real end_ns);
   import "DPI-C" function longint isl_corr_expect(int pair, int field);
   import "DPI-C" function int isl_corr_bin(int pair, int bin);
   import "DPI-C" function real isl_corr_margin_ns();
+  import "DPI-C" function real isl_corr_margin_latency_ns();
   import "DPI-C" function int isl_corr_peak_live();
   import "DPI-C" function int isl_corr_ambiguous();
   import "DPI-C" function int isl_corr_selftest();
@@ -469,6 +471,8 @@ module tb_anl;
 
 `include "tb_anl_step.svh"
 
+`include "tb_anl_roles.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "selftest";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -488,6 +492,7 @@ module tb_anl;
       "reset_core": test_reset_core();
       "reset_port": test_reset_port();
       "step_all":   test_step_all();
+      "roles":      test_roles();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
   end

@@ -734,6 +734,7 @@
         end
       "reset_core": reset_settings();
       "reset_port": reset_port_settings();
+      "roles":      roles_settings();
       "step_all":   step_settings();
       default: ;
     endcase
