@@ -138,7 +138,18 @@ after that bound must assert ``trig_out`` on time, and ``tb_trig`` checks its
 edge against the first cycle whose core time is at or after the fire time in
 its TRIGGER record. The FRER field of an end event is the FRER model's verdict
 for that frame end, and the gate lists of the trigger model run on PTP time
-across a step.
+across a step. Where a test sets the time base's increment, the testbench
+computes the core time of every cycle itself, from the reset increment and the
+cycle count since monotonic time 0, or from a trigger input event's time and a
+whole increment of 2^-16 ns units, and checks the edge against it exactly. The
+PTP time of a firing is found from its TRIGGER record by walking the time-step
+markers after it, and compared with the fire time plus the offset of the steps
+the test made.
+
+The correlator model takes the port roles and pair settings of each apply from
+the first event whose time in ns is at or above the apply's key, and the
+stimulus keeps every ``/S/`` out of the span from 700 ns before a key to 600 ns
+after it.
 
 The interface specification fixes the time that a counter value stands for
 only to within one core cycle. The model therefore takes the difference between
@@ -346,11 +357,30 @@ Target                          What it checks
 ``test-trig-latcomp-lane``      latency compensation at the event lane's limit
 ``test-trig-latcomp-marker``    latency compensation at the TRIGGER marker's limit
 ``test-trig-reset-core``        a core reset alone with a gate list running, closed-gate
-                                events counted by one armed sequencer and a trigger
-                                input edge by another; a read in the first cycle after
-                                it, no firing from either arm, no gate list running,
-                                the trigger and event lane counters at 0; then one
-                                firing for one arm against a model started at the reset
+                                events counted by one armed sequencer, a trigger input
+                                edge by another and FRER duplicates of a stream bunched
+                                on four ports by a third, and a statistics snapshot
+                                scheduled; a read and an mPacket at the pins in the
+                                first cycle after it, no firing from any arm, no gate
+                                list running, no snapshot, every trigger and event lane
+                                register at its reset value; then one firing for one
+                                arm against a model started at the reset, and SEQ from
+                                0 on every port
+``test-trig-step-fire``         four marker sequencers at a delay of 3 us, a forward
+                                and a backward step of 40 us between event and firing,
+                                a step after a firing, and a step inside the
+                                post-trigger count of a triggered stop; every TRIGGER
+                                record's event epoch, fraction and delay, the PTP time
+                                of each firing walked through the time-step markers
+                                against the steps made, and the STOPPED record's event
+                                time in the trigger's own epoch
+``test-trig-edge-increment``    trigger input firings at a delay of 128 ns under the
+                                reset increment, where about one fire time in six lies
+                                one 2^-16 ns unit above the cycle before plus 0x2_8F5C,
+                                then at 41,943 ns and 167,773 ns with the time base set
+                                to 0x2_8F5C and 0x2_8F5D units per cycle, where the fire
+                                time equals a cycle's time; every edge in the first cycle
+                                whose core time is at or after the fire time
 ==============================  =====================================================
 
 The following table lists the analysis tests of ``tb_anl``.
@@ -382,6 +412,16 @@ Target                          What it checks
 ``test-anl-sid``                16,384 keys, 4,096 streams on all four ports, every
                                 frame record's handle
 ``test-anl-sid-full``           a bucket pair filled to refusal
+``test-anl-roles``              two tap pairs, by stream and sequence and by
+                                signature, switched by applies at PTP times in
+                                mid-traffic: port 1 to independent, so only pair 1 is
+                                valid and its keys change lanes, then both pairs
+                                reversed; frames in flight across each key; counters,
+                                statistics and histograms against the correlator
+                                model, roles adopted as section 22.7 of the interface
+                                specification gives
+``test-anl-roles-early``        the same with one frame on each pair right after the
+                                bring-up apply
 ``test-anl-step-all``           a backward step of 3 us with frames between the tap
                                 ports, FRER replicas and losses, a sequencer armed
                                 before the step and fired on a loss after it, and a
@@ -394,9 +434,11 @@ Target                          What it checks
                                 scheduled; a read and an mPacket at the first
                                 cycle after it; no firing, every counter of the
                                 statistics, FRER, correlator, tracker, builders,
-                                packer and sequencers at 0; then statistics with a
-                                snapshot, FRER and the correlator against models
-                                started at the reset, one firing for one arm
+                                packer and sequencers at 0, every histogram bin 0
+                                and every trigger register at its reset value; then
+                                statistics with a snapshot, FRER and the correlator
+                                against models started at the reset, one firing for
+                                one arm, SEQ from 0 on every port
 ``test-anl-reset-port``         a reset of port 0 alone 250 ns into an express frame,
                                 with a start fragment of another stream open there,
                                 its continuation in the first word after the reset,
@@ -925,7 +967,11 @@ bound. The rows of ``test-top-smoke``, ``test-trig-ontime``,
 ``test-anl-frer``, ``test-anl-frer-trig``, ``test-anl-stats``,
 ``test-anl-corr`` and ``test-anl-reset-port`` are from runs of these targets
 alone after FRER was placed beside the event lane, and the other rows are from
-the full run before that change.
+the full run before that change. The rows of ``test-trig-step-gate``,
+``test-trig-reset-core``, ``test-trig-step-fire``, ``test-trig-edge-increment``,
+``test-anl-reset-core``, ``test-anl-reset-port`` to ``-3`` and
+``test-anl-roles`` and ``-early`` are from runs of these targets alone with the
+current trigger and analysis testbenches.
 
 The following table gives the outcome of each test.
 
@@ -1006,7 +1052,9 @@ Target                         Result  Figures
 ``test-trig-step``             pass    a -40 us step between stage events
 ``test-trig-step-gate``        pass    13 closed-gate and 10 FRER firings across the -3 us step,
                                        each in its exact cycle, the timer and window sequencers as
-                                       the model gives
+                                       the model gives; gate bits and time left of 3,459 frame
+                                       records, 575 of them closed and 5 with GUARD on the gated
+                                       ports
 ``test-trig-stop``             pass    23 stops, 17 across a buffer boundary
 ``test-trig-stop-axierr``      pass    5 DMA restarts with their markers
 ``test-trig-latcomp-lane``     pass    worst decision 89.3 ns at the lane's LATCOMP limit
@@ -1020,20 +1068,37 @@ Target                         Result  Figures
 ``test-anl-corr``              pass    1,585 and 1,600 latency samples, 198 timeouts
 ``test-anl-sid``               pass    16,384 keys, every frame record's handle
 ``test-anl-sid-full``          pass    ninth key of a bucket pair refused with FULL
-``test-trig-reset-core``       pass    no firing and counters at 0 after the reset, then one
-                                       TRIGGER record for one arm
+``test-trig-reset-core``       pass    no firing from three arms, every trigger and event lane
+                                       register at its reset value and no snapshot after the
+                                       reset, then one TRIGGER record for one arm and SEQ from 0
+                                       on every port
+``test-trig-step-fire``        fail    word 3 of every TRIGGER record is 0 above bit 1, and the
+                                       STOPPED record gives the trigger's event time in its own
+                                       epoch (3.2); passes with the capture branch merged
+``test-trig-edge-increment``   fail    78 edges; the 12 whose fire time lies one 0x2_8F5D step
+                                       after the cycle before come one cycle late (3.2), the 50
+                                       at 0x2_8F5C and the 16 others in their exact cycle
 ``test-anl-step-all``          pass    4,738 analyzed frame ends, 1,176 latency samples, the
                                        deciding loss 7.1 us after the step, one firing on time
-``test-anl-reset-port``        pass    7,903 mPackets, every record of ports 1 to 3 at its time,
+``test-anl-reset-port``        pass    8,131 mPackets, every record of ports 1 to 3 at its time,
                                        one truncated record on port 0, ABANDONED and CONT_NO_OPEN
-                                       once, FRER and end event counters as the model gives, port 0
-                                       locked again 23.8 us after its reset; both firings on time
+                                       once, FRER and end event counters as the model gives, gate
+                                       bits of 8,129 records (1,314 closed), port 0 locked again
+                                       17.7 us after its reset; both firings on time
+``test-anl-reset-port-1``      pass    7,915 mPackets, port 1 locked again 23.5 us after its reset
+``test-anl-reset-port-2``      pass    8,003 mPackets, port 2 locked again 21.1 us after its reset
+``test-anl-reset-port-3``      pass    7,795 mPackets, port 3 locked again 26.7 us after its reset
 ``test-anl-reset-port-word7``  pass    the continuation in the seventh word after the reset gives
                                        its record and is counted once in MPACKETS, both firings on
                                        time
-``test-anl-reset-core``        pass    55 frames outstanding at the reset, every counter 0 after
-                                       it, then 3,554 analyzed frame ends and 882 latency samples
-                                       against the models, one firing
+``test-anl-reset-core``        pass    463 frames outstanding at the reset, every counter and bin 0
+                                       and every trigger register at its reset value after it, then
+                                       3,554 analyzed frame ends and 882 latency samples against the
+                                       models, one firing, SEQ from 0 on every port
+``test-anl-roles``             fail    no frame paired before the second apply (3.2); from its key
+                                       on, the counters follow the model
+``test-anl-roles-early``       pass    143 and 297 samples, 12 misses of pair 1 across its lane
+                                       change, counters, statistics and bins as the model gives
 =============================  ======  ==========================================================
 
 The following table gives the timestamp agreement of identical frames, as the
@@ -1122,6 +1187,16 @@ Test                           Issue
                                The model follows that rule, while the design runs the normal
                                cycle up to the second change. The rule does not say what a
                                commit made after the start of the held entry does.
+``test-trig-step-fire``        TRIGGER records carry no event epoch, fraction or delay in
+                               word 3, and the STOPPED record converts the trigger's event time
+                               with its own epoch, so the PTP time of a firing across a step
+                               cannot be found from the ring
+``test-trig-edge-increment``   the fire compare takes the next cycle's time as ``core_time``
+                               plus 0x2_8F5C, so a fire time exactly one 0x2_8F5D step after
+                               a cycle gets its edge one cycle late
+``test-anl-roles``             the correlator does not adopt the bring-up apply when its first
+                               event comes about 140 us after the key, so nothing is paired
+                               until the next apply's key
 ``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
                                errors on port 3 (3.1), the case of
                                ``test-top-gate-late-base`` drawn by its random lists there,
