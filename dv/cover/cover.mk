@@ -61,8 +61,8 @@ COV_RUNS_top  := modes:26 dropend:27 smoke:1 throughput:2 silent:5 tie:6 step:7 
                  stall:17 clockloss:18 config:19 closetable:24 preempt_errors:25 random:21 \
                  fragwrap:25 dropmix:28 dropwire:30 reset_open:29 gate:25 gate_change:26 gate_step:27
 COV_RUNS_trig := ontime:31 midframe:33 window:34 tin:35 late:36 step:37 stop:38 stop_axierr:39 \
-                 reset_core:42
-COV_RUNS_anl  := frer:51 stats:53 corr:54 sid_full:56 reset_core:57 step_all:58
+                 reset_core:42 step_fire:44 edge_increment:45
+COV_RUNS_anl  := frer:51 stats:53 corr:54 sid_full:56 reset_core:57 step_all:58 roles:63
 
 COV_ARGS_top_throughput := +traffic_ns=60000 +mixed_ns=20000
 COV_ARGS_top_modes      := +max_cycles=1500000
