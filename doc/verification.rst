@@ -507,6 +507,10 @@ Which mPackets take the old configuration right       those before the reset app
 after a core reset                                    may be captured, so they may be lost or counted.
                                                       ``test-anl-reset-core`` withdraws every burst not
                                                       yet at the pins when the reset starts
+Does a port that a core reset disabled take a SEQ    no, it reports nothing and hands over no START
+for the mPackets it still receives (5.8, 6.3)         entry, so the first record of every port after
+                                                      the reset has SEQ 0, as both core reset tests
+                                                      check
 How long an applied word takes to reach the receive   up to 200 ns, so mPackets that start in that time
 domain after its key (an mPacket that starts before   after the key may miss it. ``test-top-modes`` starts
 it arrives keeps the word in use, 5.8)                no mPacket from 150 ns before a key to 450 ns after
