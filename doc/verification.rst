@@ -1081,7 +1081,9 @@ Target                         Result  Figures
                                        epoch (3.2); passes with the capture branch merged
 ``test-trig-edge-increment``   fail    78 edges; the 12 whose fire time lies one 0x2_8F5D step
                                        after the cycle before come one cycle late (3.2), the 50
-                                       at 0x2_8F5C and the 16 others in their exact cycle
+                                       at 0x2_8F5C and the 16 others in their exact cycle; all 78
+                                       in their exact cycle with the fire compare of the receiver
+                                       branch merged
 ``test-anl-step-all``          pass    4,738 analyzed frame ends, 1,176 latency samples, the
                                        deciding loss 7.1 us after the step, one firing on time
 ``test-anl-reset-port``        pass    8,131 mPackets, every record of ports 1 to 3 at its time,
