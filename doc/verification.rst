@@ -1078,12 +1078,13 @@ Target                         Result  Figures
                                        on every port
 ``test-trig-step-fire``        fail    word 3 of every TRIGGER record is 0 above bit 1, and the
                                        STOPPED record gives the trigger's event time in its own
-                                       epoch (3.2); passes with the capture branch merged
+                                       epoch (3.2); passes on the design with the event epoch in
+                                       word 3
 ``test-trig-edge-increment``   fail    78 edges; the 12 whose fire time lies one 0x2_8F5D step
                                        after the cycle before come one cycle late (3.2), the 50
                                        at 0x2_8F5C and the 16 others in their exact cycle; all 78
-                                       in their exact cycle with the fire compare of the receiver
-                                       branch merged
+                                       in their exact cycle on the design that compares the fire
+                                       time with the next cycle's time
 ``test-anl-step-all``          pass    4,738 analyzed frame ends, 1,176 latency samples, the
                                        deciding loss 7.1 us after the step, one firing on time
 ``test-anl-reset-port``        pass    8,131 mPackets, every record of ports 1 to 3 at its time,
