@@ -3,7 +3,8 @@
 # =============================================================================
 
 TRIG_FILES := dv/top_trig/files.f
-TRIG_MODEL := dv/model/isl_trig_model.c dv/model/isl_frer_model.c
+TRIG_MODEL := dv/model/isl_trig_model.c dv/model/isl_frer_model.c dv/model/isl_anl_model.c \
+              dv/model/isl_gate_record.c
 TRIG_REGS  := $(BUILD)/top_trig/sw/isl_tsn_regs.svh
 
 $(TRIG_REGS): sw/isl_tsn_regs.h dv/scripts/regs2svh.py
@@ -17,7 +18,7 @@ TRIG_TESTS := test-trig-selftest test-trig-ontime test-trig-latency test-trig-mi
               test-trig-window test-trig-tin test-trig-late test-trig-step test-trig-step-gate \
               test-trig-stop \
               test-trig-stop-axierr test-trig-latcomp-lane test-trig-latcomp-marker \
-              test-trig-reset-core
+              test-trig-reset-core test-trig-step-fire test-trig-edge-increment
 
 .PHONY: $(TRIG_TESTS) test-trig
 
@@ -68,3 +69,9 @@ test-trig-latcomp-marker:
 
 test-trig-reset-core:
 	$(call trig_run,reset_core,42,)
+
+test-trig-step-fire:
+	$(call trig_run,step_fire,44,)
+
+test-trig-edge-increment:
+	$(call trig_run,edge_increment,45,)
