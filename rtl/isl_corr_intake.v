@@ -63,6 +63,10 @@ module isl_corr_intake (
   // takes the applied copy one cycle behind the key. The pending flag clears
   // at the first item at or after the key, and later items find the new values
   // active by the time they reach stage B.
+  //
+  // The watermark token adopts as well, for the events of later cycles. An
+  // apply that no frame reaches would otherwise be replaced by the next one
+  // without ever being adopted.
   reg [CFG_W-1:0] applied_reg;
   reg [CFG_W-1:0] applied_b_reg;
   reg [CFG_W-1:0] active_reg;
@@ -91,6 +95,8 @@ module isl_corr_intake (
 
   integer s;
   reg [S-1:0] a_reach;
+  reg a_wm_reach;
+  reg a_wm_new_reg;
 
   // Slot fields
   wire [EW-1:0] ev[0:S-1];
@@ -115,6 +121,7 @@ module isl_corr_intake (
     for (s = 0; s < S; s = s + 1) begin
       a_reach[s] = pending_reg && s_ev_valid[s] && ev_ns[s] >= key_reg;
     end
+    a_wm_reach = pending_reg && s_wm_valid && s_wm_time[`ISL_TIME_W-1:`ISL_FRAC_W] >= key_reg;
   end
 
   always @(posedge clk) begin
@@ -136,15 +143,17 @@ module isl_corr_intake (
       a_seq_ok_reg <= {S{1'b0}};
       a_sig_ok_reg <= {S{1'b0}};
       a_wm_reg     <= 1'b0;
+      a_wm_new_reg <= 1'b0;
       pending_reg  <= 1'b1;
       key_reg      <= {NW{1'b0}};
     end else begin
       if (cfg_apply) begin
         pending_reg <= 1'b1;
         key_reg     <= cfg_key;
-      end else if (a_reach != {S{1'b0}}) begin
+      end else if (a_reach != {S{1'b0}} || a_wm_reach) begin
         pending_reg <= 1'b0;
       end
+      a_wm_new_reg <= a_wm_reach;
       for (s = 0; s < S; s = s + 1) begin
         a_any_reg[s] <= s_ev_valid[s];
         a_op_reg[s] <= ev_frame[s];
@@ -174,7 +183,7 @@ module isl_corr_intake (
   reg             adopt;
 
   always @* begin
-    adopt = 1'b0;
+    adopt = a_wm_new_reg;
     for (s = 0; s < S; s = s + 1) begin
       b_cfg = a_new_reg[s] ? applied_b_reg : active_reg;
       b_role = b_cfg[2*a_port_reg[s]+:2];
