@@ -144,11 +144,14 @@ module tb;
     bit [23:0] deadline;
   } ent_t;
 
+  typedef struct {
+    cfg_t            cfg;
+    longint unsigned key;
+  } apply_t;
+
   cfg_t  m_shadow;
-  cfg_t  m_applied;
   cfg_t  m_active;
-  bit    m_pending;
-  longint unsigned m_key;
+  apply_t m_waiting[$];
   ent_t  m_tab[2][2][128][4];
   int    m_count[2];
   longint unsigned m_cnt[2][`ISL_CORR_CNT_N];
@@ -175,10 +178,9 @@ module tb;
     m_shadow.role = 0;
     m_shadow.pair = 0;
     m_shadow.pv = 0;
-    m_applied = m_shadow;
     m_active = m_shadow;
-    m_pending = 1;
-    m_key = 0;
+    m_waiting.delete();
+    m_waiting.push_back('{m_shadow, 0});
     foreach (m_tab[l, b, r, w]) m_tab[l][b][r][w].valid = 0;
     m_count[0] = 0;
     m_count[1] = 0;
@@ -248,10 +250,8 @@ module tb;
     bit [23:0] tick;
     bit [47:0] first48;
     longint unsigned ns = e.t >> 16;
-    if (m_pending && ns >= m_key) begin
-      m_active = m_applied;
-      m_pending = 0;
-    end
+    // Applies not yet adopted wait in order, each for an event at or above its key
+    while (m_waiting.size() > 0 && ns >= m_waiting[0].key) m_active = m_waiting.pop_front().cfg;
     if (!(e.is_end && e.frame_end && e.good)) return;
     role = m_active.role[2*e.port+:2];
     pr = m_active.pair[e.port];
@@ -385,9 +385,7 @@ module tb;
         cfg_role  <= m_shadow.role;
         cfg_pair  <= m_shadow.pair;
         cfg_pair_valid <= m_shadow.pv;
-        m_applied = m_shadow;
-        m_key = apply_key;
-        m_pending = 1;
+        m_waiting.push_back('{m_shadow, apply_key});
       end else begin
         while (evq.size() > 0 && evq[0].t <= vnow && !used[evq[0].port]) begin
           used[evq[0].port] = 1;
@@ -833,6 +831,11 @@ module tb;
                m_cnt[0][`ISL_CORR_CNT_TIMEOUTS] - start_cnt[`ISL_CORR_CNT_TIMEOUTS]);
     end
 
+    // An apply at once that no frame follows, then a second apply with its key
+    // ahead. Only watermark tokens pass the first key, and the frames before
+    // the second key must still be paired under the first apply.
+    quiet_apply();
+
     // Overload of the lane queues. The table model does not follow dropped
     // operations, so these bursts run last and are checked by conservation.
     overload_burst("one pair on four ports", 8'b01_01_01_01, 4'b0000, 2'b01, 40);
@@ -927,6 +930,62 @@ module tb;
       $display("INFO %s pair %0d: %0d frame ends, %0d executed, %0d dropped", what, p, sent[p],
                executed, drops);
     end
+  endtask
+
+  // =========================================================================
+  // Apply adopted without frames
+  // =========================================================================
+  task automatic quiet_apply();
+    localparam longint LATENCY = 3192;
+    localparam longint SPACING = 60;
+    longint unsigned key;
+    longint unsigned at;
+    longint unsigned start_hits[2];
+    ev_t             e;
+
+    m_shadow.role = 8'b10_01_10_01;
+    m_shadow.pair = 4'b1100;
+    m_shadow.pv = 2'b11;
+    set_pair(0, 1, 0, 4, 48'd0, 12);
+    set_pair(1, 1, 1, 4, 48'd0, 12);
+    apply(vnow >> 16);
+    drain(4000);
+
+    // Second apply reverses the roles
+    key = (vnow >> 16) + 12000;
+    m_shadow.role = 8'b01_10_01_10;
+    apply(key);
+    for (int p = 0; p < 2; p++) start_hits[p] = m_cnt[p][`ISL_CORR_CNT_HITS];
+
+    // Frames from 8 us before the key to 4 us after it, copies a fixed
+    // latency later on the partner port
+    for (int n = 0; n < 200; n++) begin
+      for (int p = 0; p < 2; p++) begin
+        at = key - 8000 + SPACING * n + 11 * p;
+        e = frame_end(at < key ? 2 * p : 2 * p + 1, (at + 50) * NS, at * NS);
+        e.handle = 5;
+        e.rseq = n;
+        e.sig = 64'hC0DE_0000_0000_0000 + n;
+        evq.push_back(e);
+        e.port = e.port ^ 1;
+        e.t = (at + LATENCY + 50) * NS;
+        e.first = (at + LATENCY) * NS;
+        evq.push_back(e);
+      end
+    end
+    evq.sort(x) with ({x.t, x.port});
+    drain(100);
+
+    for (int p = 0; p < 2; p++) begin
+      checks++;
+      if (m_cnt[p][`ISL_CORR_CNT_HITS] - start_hits[p] < 100)
+        fail($sformatf("quiet apply: the model pairs only %0d frames of pair %0d",
+                       m_cnt[p][`ISL_CORR_CNT_HITS] - start_hits[p], p));
+    end
+    vnow = vnow + 200_000 * NS;
+    repeat (1500) @(posedge clk);
+    model_scrub_all(vnow >> 16);
+    compare_all("quiet apply", 0);
   endtask
 
   function automatic int cnt_offset(input int p, input int counter);
