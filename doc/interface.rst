@@ -5297,11 +5297,18 @@ CTRL, TIMEOUT, HIST_BASE and HIST_SHIFT are shadowed, and the roles come from
 the applied port registers. At every ``cfg_apply`` the correlator takes the
 shadow values and the port roles as its applied copy, shown at offset 0x40 of
 the pair group. It adopts them for the first event, of any kind, whose time in
-ns is at or above ``cfg_key``, and for every event after it. An apply reaches
-every event presented in the cycle after its ``cfg_apply`` pulse or later. Each
-operation and each sample keeps the settings it was adopted under until it
-leaves the correlator. After a reset the correlator behaves as though an apply
-of the reset values with key 0 were pending.
+ns is at or above ``cfg_key``, and for every event after it. The watermark token
+counts as such an event, so an apply is adopted when the token reaches its key
+even if no frame arrives. An apply reaches every event presented in the cycle
+after its ``cfg_apply`` pulse or later. Each operation and each sample keeps the
+settings it was adopted under until it leaves the correlator. After a reset the
+correlator behaves as though an apply of the reset values with key 0 were
+pending.
+
+An apply that arrives before the previous one has been adopted replaces it.
+Because two applies are at least the settling time of section 10.7 apart, and the
+token trails the core time by less than that, this happens only while the event
+lane presents no token.
 
 22.8 Throughput
 ---------------

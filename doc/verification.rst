@@ -548,7 +548,9 @@ frer_beside           the unit beside the lane with a lane model: arrivals, rele
                       held entries (OVERFLOW, no stall), a reset in traffic
 stats                 snapshot at a PTP time with five events a cycle, steps,
                       consistent 64-bit reads
-lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot
+lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot,
+                      an apply that only watermark tokens reach before the next
+                      apply replaces its values
 ====================  ==============================================================
 
 2.4 Formal proofs
