@@ -941,7 +941,7 @@ the FRER event queue from the event path. Its verdict stages V1, V2, C1 and C2
 and its write-back buffer (``isl_frer_rows``), the side array with the row-ready
 flags (``isl_frer_lanes``), stage G (``isl_frer_take``), the registers
 (``isl_frer_csr``) and the top ``isl_frer`` with the ports of 8.12 are
-built and tested as one unit (``make test-unit-frer_beside``). The lane's
+built and tested as one unit (``make test-unit-frer``). The lane's
 arrival and release registers and its row hold (8.4) and the sequencers' input
 register, difference stage and verdict join (8.2) are built, and
 ``isl_analysis`` wires the three units together as 8.2 gives. The FRER

@@ -71,7 +71,7 @@ The following table lists the findings of the first review.
      - FRER forwarding misses non-adjacent updates and software writes
      - serious
      - Every read compares against every update up to its write-back
-     - ``unit/frer_counts`` (back-to-back counter updates of one stream at every spacing) and ``unit/frer_beside`` (replicas in one and in consecutive batches, commands meeting updates of their stream). The state is no longer forwarded by issue spacing, since the verdict stages take it from the row table
+     - ``unit/frer_counts`` (back-to-back counter updates of one stream at every spacing) and ``unit/frer`` (replicas in one and in consecutive batches, commands meeting updates of their stream). The state is no longer forwarded by issue spacing, since the verdict stages take it from the row table
    * - DR-10
      - A one-sided reset of the receive FIFO replays stale words
      - serious
@@ -81,7 +81,7 @@ The following table lists the findings of the first review.
      - FRER overloads with bunched events
      - serious
      - Reads on demand every cycle with a write-back buffer
-     - ``unit/frer_beside`` (four ports' frame ends with replicas in one batch, every verdict two cycles after the batch), ``trig/latency`` (decision latency under load), ``anl/frer-trig`` (every kind of FRER verdict with four ports' frame ends bunched, each decision against 100 ns), ``trig/ontime`` (FRER stages at the 100 ns delay, every edge in its exact cycle)
+     - ``unit/frer`` (four ports' frame ends with replicas in one batch, every verdict two cycles after the batch), ``trig/latency`` (decision latency under load), ``anl/frer-trig`` (every kind of FRER verdict with four ports' frame ends bunched, each decision against 100 ns), ``trig/ontime`` (FRER stages at the 100 ns delay, every edge in its exact cycle)
    * - DR-12
      - Time sync misses 1.0 ns at small frequency offsets
      - serious
@@ -200,7 +200,7 @@ The following table lists the findings of the third review.
      - Per-stream counters exist only for R-TAG frames with a good FCS
      - moderate
      - FRER counts FRAMES and OCTETS of every frame end with a stream handle
-     - ``unit/frer_beside`` (frame ends with a handle and no R-TAG or a bad FCS, checked as count requests) and ``unit/frer_counts``
+     - ``unit/frer`` (frame ends with a handle and no R-TAG or a bad FCS, checked as count requests) and ``unit/frer_counts``
    * - R3-10
      - The gate mirror's swap hold could be short if the close table were read after the END
      - minor
@@ -274,37 +274,37 @@ tested alone and wired into the analysis block.
      - A frame of the batch ahead fills a hole in the row, or the base lies more than 128 beyond ``R``, and the next frame of the stream is given a LOST verdict that its counter does not count
      - serious
      - V1 masks the positions of every predecessor of the stream in the lost terms and counts the range beyond the window from ``max(o + 1, b - 127)`` for the origin ``o`` and base ``b``. C1 counts with the same conditions. The per-predecessor correction that was proposed is not needed, because a masked predecessor that did not pass carries a received number or lies outside the range
-     - ``unit/frer_verdict`` (both worked cases, in consecutive batches and one batch apart, and random batches against the model, with the lost count of every frame), and ``unit/frer_beside`` with the verdict stages inside the unit
+     - ``unit/frer_verdict`` (both worked cases, in consecutive batches and one batch apart, and random batches against the model, with the lost count of every frame), and ``unit/frer`` with the verdict stages inside the unit
    * - FR-02
      - A hint takes over an entry whose read is still outstanding, and the late read data overwrite another stream's row, which is later written to that stream's address
      - serious
      - An entry is pinned while its read is queued or in flight. The read queue and the read data carry the entry and the handle, and data for an entry that holds another stream are discarded
-     - ``unit/frer_beside`` (random lane traffic with hints, frame ends with no hint and commands, the checker's rule that read data go only into the entry that waits for them). Runts on new handles at four ports and a full write-back buffer are not run as directed cases
+     - ``unit/frer`` (random lane traffic with hints, frame ends with no hint and commands, the checker's rule that read data go only into the entry that waits for them). Runts on new handles at four ports and a full write-back buffer are not run as directed cases
    * - FR-03
      - Four changed rows are evicted into a write-back buffer with room for two, and a changed row is lost
      - moderate
      - A changed row is evicted only while the buffer has a place for it after the other evictions of the cycle, and unchanged rows are evicted first. Otherwise the hint is dropped, and the frame end is looked up at its arrival or counted in OVERFLOW
-     - ``unit/frer_beside`` with 48 streams against 32 entries, and the checker's rule that every dirty victim gets a place. The buffer held full is not run as a directed case
+     - ``unit/frer`` with 48 streams against 32 entries, and the checker's rule that every dirty victim gets a place. The buffer held full is not run as a directed case
    * - FR-04
      - A hint and a lane arrival of one stream in one cycle take two entries, and a frame end whose hint was dropped has no handle to look up
      - moderate
      - The lane's arrival register carries the handle, and the hints and arrivals of a cycle are looked up in one step in which one handle gets one entry
-     - ``unit/frer_beside`` (hints before, in and after the cycle of their frame end's arrival, frame ends with no hint, replicas on two ports in one cycle, and the checker's rule of one entry per handle). A runt between frames is not run
+     - ``unit/frer`` (hints before, in and after the cycle of their frame end's arrival, frame ends with no hint, replicas on two ports in one cycle, and the checker's rule of one entry per handle). A runt between frames is not run
    * - FR-05
      - A hint chooses as its victim the entry that another hint of the same cycle hits
      - moderate
      - Every entry that a hint, an arrival, stage G or the command hits in a cycle counts as pinned before victims are chosen
-     - ``unit/frer_beside`` with 48 streams against 32 entries and the checker's rule of one entry per handle
+     - ``unit/frer`` with 48 streams against 32 entries and the checker's rule of one entry per handle
    * - FR-06
      - A frame end that arrives during the clearing walk and leaves after it is decided on a side-array entry without a row
      - moderate
      - The side array holds a code per event (analyzed, not analyzed, skipped, overflow), and G decides from it. FRER sets ``row_ok`` for every arrival during the walk, so the lane needs no other signal
-     - ``unit/frer_beside`` (frame ends arriving in the last 60 cycles of the walk after reset and after a reset in traffic, SKIPPED checked)
+     - ``unit/frer`` (frame ends arriving in the last 60 cycles of the walk after reset and after a reset in traffic, SKIPPED checked)
    * - FR-07
      - A frame end that gets no row-table entry is never released, and the lane stops
      - moderate
      - FRER sets ``row_ok`` with the code overflow, and the frame end is counted in OVERFLOW. The microarchitecture and the specification now agree
-     - ``unit/frer_beside`` (a lane that holds every event while frame ends of 200 new streams arrive with no hint: frame ends with the code overflow are released, OVERFLOW counts them and the lane drains). ``unit/event_lane`` with a table full of pinned entries is not run
+     - ``unit/frer`` (a lane that holds every event while frame ends of 200 new streams arrive with no hint: frame ends with the code overflow are released, OVERFLOW counts them and the lane drains). ``unit/event_lane`` with a table full of pinned entries is not run
    * - FR-08
      - A SET_TIMEOUT in the batch ahead is not seen by the timeout compare of the next frame of its stream
      - moderate

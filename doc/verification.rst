@@ -536,7 +536,7 @@ frer_counts           counter pipeline alone against a serial model: claimed bat
                       and at quiet points, a key pulse one cycle before and in the
                       cycle of a frame end's stage C, issue rates at saturation,
                       every stream read at the end, reset in mid-traffic
-frer_beside           the unit beside the lane with a lane model: arrivals, releases
+frer                  the unit beside the lane with a lane model: arrivals, releases
                       held on the row-ready flags, hints before, in and after the
                       arrival cycle or none, replicas on two ports in one cycle,
                       commands in traffic; every verdict, every row written after
@@ -1063,7 +1063,7 @@ Left out are the self-tests, which run without the design, the timing tests,
 the LATCOMP limit tests and ``test-anl-sid`` for their length,
 ``test-trig-latency``, ``test-anl-frer-trig``, ``test-trig-step-gate``,
 ``test-anl-reset-port`` and its seventh-word case, and the unit testbenches
-of the FRER unit beside the lane (``frer_beside``, ``frer_verdict``,
+of the FRER unit beside the lane (``frer``, ``frer_verdict``,
 ``frer_counts``). The longest runs start first, and the three top-level builds
 start ahead of the unit builds. ``test-top-gate`` fails under Verilator alone
 with model errors on port 3 from 178 us on, where the same seed passes in the

@@ -10,7 +10,7 @@ dv/checkers/isl_dma_checker.sv
 dv/checkers/isl_event_builder_checker.sv
 dv/checkers/isl_event_lane_checker.sv
 dv/checkers/isl_frer_verdict_checker.sv
-dv/checkers/isl_frer_beside_checker.sv
+dv/checkers/isl_frer_checker.sv
 dv/checkers/isl_frer_counts_checker.sv
 dv/checkers/isl_event_merger_checker.sv
 dv/checkers/isl_gate_mirror_checker.sv

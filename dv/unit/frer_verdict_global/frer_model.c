@@ -2,4 +2,4 @@
  * frer_model.c : sequential FRER reference model, GLOBAL_TMO writes variant
  * ============================================================================= */
 
-#include "../frer_beside/frer_model.c"
+#include "../frer/frer_model.c"

@@ -1,5 +1,5 @@
 // =============================================================================
-// isl_frer_beside_checker.sv : FRER row table and side array assertions
+// isl_frer_checker.sv : FRER row table and side array assertions
 // =============================================================================
 
 `include "isl_defs.vh"
@@ -82,7 +82,7 @@ bind isl_frer_rows isl_frer_rows_checker u_checker (.*);
 // -----------------------------------------------------------------------------
 // Side array and row-ready flags
 // -----------------------------------------------------------------------------
-module isl_frer_beside_checker (
+module isl_frer_checker (
     input logic                                          clk,
     input logic                                          rst_n,
     input logic [`ISL_FRER_SOURCES*`ISL_FRER_LANE_Q-1:0] m_row_ok,
@@ -121,7 +121,7 @@ module isl_frer_beside_checker (
 
 endmodule
 
-bind isl_frer isl_frer_beside_checker u_checker (
+bind isl_frer isl_frer_checker u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .m_row_ok     (m_row_ok),

@@ -16,6 +16,6 @@ rtl/isl_frer_take.v
 rtl/isl_frer_csr.v
 rtl/isl_frer.v
 dv/checkers/isl_frer_verdict_checker.sv
-dv/checkers/isl_frer_beside_checker.sv
+dv/checkers/isl_frer_checker.sv
 dv/checkers/isl_frer_counts_checker.sv
-dv/unit/frer_beside/tb.sv
+dv/unit/frer/tb.sv
