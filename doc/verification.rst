@@ -870,6 +870,11 @@ coverage must each reach 90 %. Exclusions are made only in
 The cover points are covergroups and cover properties in ``dv/cover``, bound
 into the units whose interfaces they observe, so every testbench that holds a
 unit also counts its points. They are compiled into the coverage builds only.
+The four FRER window points are bound into the verdict stages
+(``isl_frer_verdict``) and look at the five frames of a batch in V2, each
+against the recovered number before it, which comes from the row or from the
+earlier frame of the batch that last set it. The ``frer_verdict`` unit
+testbench reaches all four and is one of the unit runs.
 ``dv/cover/points.txt`` lists every point, and each must be hit. A point that
 is missing from the data, a point in the data that is not listed, an unparsed
 line of the data or a failed build or run fails the target.
@@ -1071,9 +1076,10 @@ simulator, whose random gate lists differ. Port 3 there draws the list shape
 of ``test-top-gate-late-base``, which fails in the simulator in the same way
 (3.2). Its data is not counted, so the target fails. The four cover points of
 the FRER window (``c_frer_take_any``, ``c_frer_reset_timeout``,
-``c_frer_wrap_ahead``, ``c_frer_wrap_behind``) were bound to the FRER unit
-with the event queue and have no binding in the unit beside the lane, so
-they are not in the database. No point is excluded. The target took 39
+``c_frer_wrap_ahead``, ``c_frer_wrap_behind``) had no binding in that run, so
+they are not in its database. They are now bound to the verdict stages
+(2.6), and a coverage build of the ``frer_verdict`` testbench alone, seed 1,
+hits each of them (176, 335, 7 and 9 cycles). No point is excluded. The target took 39
 minutes inside ``make ci``, 99 runs passing.
 
 The following table lists the files with the most points not reached and,
@@ -1114,8 +1120,7 @@ Test                           Issue
 ``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
                                errors on port 3 (3.1), the case of
                                ``test-top-gate-late-base`` drawn by its random lists there,
-                               so its run adds no data, and the four FRER window cover
-                               points have no binding in the FRER unit beside the lane
+                               so its run adds no data
 =============================  ================================================================
 
 3.3 Verilator and random start state

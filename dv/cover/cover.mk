@@ -46,7 +46,7 @@ COV_OPTS_anl  := -Idv/top -Idv/top_anl -I$(BUILD)/top_anl/sw
 # unit is left out because the top-level tests reach every point it reaches.
 COV_UNITS ?= async_fifo bus_sync ram time_base regs dma stream_id gate_mirror preempt_tracker \
              stats lat_corr trigger_seq record_builder hdr_parser event_lane event_merger event_builder \
-             capture_packer
+             capture_packer frer_verdict
 
 # -----------------------------------------------------------------------------
 # Runs (testbench:test:seed)
