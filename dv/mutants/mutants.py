@@ -16,7 +16,8 @@ equiv: applies each row of equiv.csv to a copy of its module and proves the
       copy equal to the original, with eqy and no constraint on the inputs,
       or for a row that names a reset with a SymbiYosys miter that starts
       both copies in one state, asserts the reset in the first cycle and
-      leaves every input free after it.
+      leaves every input free after it. A row whose depth is "induct" is
+      proved net by net with Yosys's equivalence passes instead.
 """
 
 import argparse
@@ -313,6 +314,8 @@ def equiv_row(row, spec, work_root):
         return row, "line-gone"
     if spec["reset"] != "-":
         return reset_row(row, spec, folder, files, models)
+    if spec["depth"] == "induct":
+        return induct_row(row, spec, folder, files, models)
     config = os.path.join(folder, "m%s.eqy" % row["id"])
     # Nets left unmatched are proved inside the logic around them, which
     # carries the relation between them that the fault depends on. With
@@ -329,7 +332,7 @@ def equiv_row(row, spec, work_root):
                 include=os.path.join(ROOT, "rtl", "include"),
                 gold=" ".join(os.path.join(folder, "gold", path) for path in files),
                 gate=" ".join(os.path.join(folder, "gate", path) for path in files),
-                models="".join("read_verilog -lib %s\n" % os.path.join(ROOT, path) for path in models),
+                models="".join("read_verilog -lib -I%s %s\n" % (os.path.join(ROOT, "rtl", "include"), os.path.join(ROOT, path)) for path in models),
                 top=spec["top"],
                 depth=spec["depth"],
                 match=match,
@@ -345,6 +348,73 @@ def equiv_row(row, spec, work_root):
     with open(os.path.join(folder, "eqy.log"), "w") as handle:
         handle.write(log)
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in log
+    return row, ("proved" if proved else "not-proved")
+
+
+INDUCT_SIDE = """{models}read_verilog -sv -I{include} {paths}
+prep -top {top}
+flatten
+{evert}{hide}memory_map
+setundef -zero
+opt -fast
+rename {top} {side}
+design -stash {side}
+"""
+
+INDUCT_TAIL = """design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 2
+equiv_induct
+equiv_status -assert
+"""
+
+# An induction run that goes past this many seconds counts as not proved.
+INDUCT_LIMIT = 900
+
+
+def induct_row(row, spec, folder, files, models):
+    """Prove the copies equal net by net, matched by name, with induction over the registers.
+
+    Black boxes are turned into ports before the match, so that their inputs
+    are compared as outputs and their outputs are shared inputs of both copies.
+    Unmatched nets (wildcards allowed) are given private names, so they are
+    proved inside the logic around them. Undefined values are taken as zero.
+    """
+    include = os.path.join(ROOT, "rtl", "include")
+    boxes = []
+    for path in models:
+        with open(os.path.join(ROOT, path)) as handle:
+            boxes += re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M)
+    evert = "".join("expose -evert %s/t:%s\n" % (spec["top"], name) for name in boxes)
+    unmatched = [name for name in spec["unmatched"].split() if name != "-"]
+    hide = "".join("rename -hide %s/w:%s\n" % (spec["top"], name) for name in unmatched)
+    script = ""
+    for side in ("gold", "gate"):
+        script += INDUCT_SIDE.format(
+            models="".join("read_verilog -lib -I%s %s\n" % (include, os.path.join(ROOT, path)) for path in models),
+            include=include,
+            paths=" ".join(os.path.join(folder, side, path) for path in files),
+            top=spec["top"],
+            side=side,
+            evert=evert,
+            hide=hide,
+        )
+    with open(os.path.join(folder, "induct.ys"), "w") as handle:
+        handle.write(script + INDUCT_TAIL)
+    try:
+        result = subprocess.run(
+            ["yosys", "-q", "-l", "induct.log", "induct.ys"],
+            cwd=folder,
+            capture_output=True,
+            text=True,
+            timeout=INDUCT_LIMIT,
+        )
+    except subprocess.TimeoutExpired:
+        return row, "not-proved"
+    with open(os.path.join(folder, "induct.log")) as handle:
+        proved = result.returncode == 0 and "Equivalence successfully proven!" in handle.read()
     return row, ("proved" if proved else "not-proved")
 
 
@@ -532,7 +602,7 @@ def tie_black_boxes(lines, widths, declared, added):
 
 def module_ports(top, paths, include, models, folder):
     """Return the top module's ports as (name, direction, width), in order."""
-    script = "".join("read_verilog -lib %s; " % path for path in models)
+    script = "".join("read_verilog -lib -I%s %s; " % (include, path) for path in models)
     script += "read_verilog -sv -I%s %s; prep -top %s; write_json ports.json" % (include, " ".join(paths), top)
     subprocess.run(["yosys", "-q", "-p", script], cwd=folder, check=True, capture_output=True)
     with open(os.path.join(folder, "ports.json")) as handle:
@@ -591,7 +661,7 @@ def reset_row(row, spec, folder, files, models):
     ports = module_ports(spec["top"], gold, include, model_paths, folder)
     with open(os.path.join(folder, "reset_miter.sv"), "w") as handle:
         handle.write(reset_harness(spec["top"], ports, spec["reset"]))
-    script = "".join("read_verilog -lib %s; " % path for path in model_paths)
+    script = "".join("read_verilog -lib -I%s %s; " % (include, path) for path in model_paths)
     script += "read_verilog -sv -formal -I%s %s %s reset_miter.sv; " % (include, " ".join(gold), " ".join(gate))
     script += "prep -top reset_miter; flatten; memory_map; setundef -zero; opt_clean; write_rtlil reset_miter.il"
     result = subprocess.run(["yosys", "-q", "-p", script], cwd=folder, capture_output=True, text=True)
