@@ -795,20 +795,37 @@ No proof is written yet for FRER.
 
 ``dv/mutants/table.csv`` holds one-line faults drawn by script across the
 units, each with the test that must fail on it (``make mutants``). The table
-below counts its 72 rows. A row that no test kills is either proved equivalent or waived, and ``waivers.txt`` gives
-the reason for each. A proved row has an equivalence run with every input
-free, committed in ``equiv.csv`` and run by ``make mutants-equiv``, which fails
-unless the checker proves the mutated module equal to the original. Such a
-row is not a waiver.
+below counts its 72 rows. A row that no test kills is either proved equivalent
+or waived, and ``waivers.txt`` gives the reason for each. A proved row has an
+equivalence run in ``equiv.csv``, run by ``make mutants-equiv``, which fails
+unless the mutated module is proved equal to the original. Such a row is not a
+waiver.
 
-A fault in a reset value cannot be proved with free register state, so its run
-starts from reset instead. Both versions are placed in a miter and start in one
-arbitrary state, as the two versions of one chip would, the reset is asserted
-in the first cycle, and every input is free after it. The proof asserts every
-output equal in every later cycle. The reset that the specification requires
-is the run's only assumption. A RAM wrapper inside such a module is read as a
-black box, whose outputs are free and equal in both versions while its inputs,
-which the run asserts equal, are. Undefined values, such as a read beyond an
+Each proof uses one of three methods, chosen by the depth column of
+``equiv.csv``. The first is a partitioned run of eqy with every input and every
+register free, for a module small enough to partition.
+
+The second, for a fault in a reset value, starts from reset instead. Both
+versions are placed in a miter and start in one arbitrary state, as the two
+versions of one chip would, the reset is asserted in the first cycle, and every
+input is free after it. The proof asserts every output equal in every later
+cycle. The reset that the specification requires is the run's only
+assumption. A RAM wrapper inside such a module is read as a black box, whose
+outputs are free and equal in both versions while its inputs, which the run
+asserts equal, are.
+
+The third (depth ``induct``) takes a module too large to partition and proves
+it net by net with the equivalence passes of Yosys. Nets of the same name in
+the two versions are paired, each pair is proved by SAT over two cycles with
+free inputs and free register state, and the register pairs left over are
+proved by induction.
+Every output and every paired net must be proved. A black box is cut at its
+pins, so its inputs are compared like outputs and its outputs are inputs
+shared by both versions. Nets named in the unmatched column are not paired and
+are proved inside the logic that reads them. A register whose input is a
+constant is taken as that constant. A run that takes longer than 900 s fails.
+
+In the second and third methods, undefined values, such as a read beyond an
 array, are taken as zero in both versions.
 
 The following table gives the state of the rows.
@@ -817,35 +834,36 @@ The following table gives the state of the rows.
 State                           Rows   Rows by number
 ==============================  =====  ==========================================
 killed by their test            61
-proved equivalent               3      34, 35, 55
-waived                          4      16, 18, 61, 64
-surviving, kept out of the run  4      68, 69, 72, 73
+proved equivalent               4      34, 35, 55, 73
+waived                          7      16, 18, 61, 64, 68, 69, 72
 ==============================  =====  ==========================================
-
-Two of the waived rows rest on rules of a neighbouring unit. Row 64 is proved
-equal in the record close step by PDR, under the assumption that the parser
-result meets every END that closes a record, and row 16 needs the line pool
-rules of the record builder. The record builder checker asserts both rules in
-every test that binds it (``a_end_has_ph``, ``a_pool_begin``, ``a_pool_word``),
-but no proof covers them, so both rows stay waived. These runs were made
-outside the make targets, and ``waivers.txt`` gives each row's runs.
 
 Rows 44 to 47 lay in the FRER unit with the event queue and left the table
 with their files. Rows 66 to 69 lie in the FRER verdict stages, rows 70 to 73
-in the rest of the FRER unit beside the lane and rows 74 to 77 in its counter
-pipeline. The unit is part of the block and its tests pass, so the rows that
-its tests kill (66, 67, 70, 71 and 74 to 77) run in ``make mutants``. Row 76,
-a wrong reset value of the write-back buffer occupancy, survived its first
-run, and the counter testbench now checks both occupancies in reset.
+in the rest of the FRER unit and rows 74 to 77 in its counter pipeline. Row
+76, a wrong reset value of the write-back buffer occupancy, survived its first
+run, and the counter testbench now checks both occupancies in reset. Rows 68,
+69, 72 and 73 survive their tests. Row 73 runs a copy loop of the
+count-request pipeline one stage past its end, and is proved. Row 68 sets the
+row offsets of the command positions, which only a row builder reads, behind a
+passed bit that is always zero for a command position. Row 72 sets bits of a
+lookup result that no index reaches. Both are unreachable, but neither run
+finished within its limit. Row 69 adds a loop pass past the last position,
+whose reads lie outside their vectors. The simulator reads them as unknown and
+skips the pass, but the equivalence run could not prove two outputs of the
+chain (``lost`` and ``beyond``) equal, so the row is not proved.
 
-Rows 68, 69, 72 and 73 survive their tests and are neither proved equivalent
-nor waived, so they are kept out of ``make mutants`` (ci column ``no``).
-Row 68 sets row offsets of the command positions, which only a row builder
-reads, behind a passed bit that is always zero for a command position. Row 69
-adds a loop pass past the last position, whose reads lie outside their
-vectors. Row 72 sets bits of a lookup result that no index reaches, and row
-73 runs a copy loop of the count-request pipeline one stage past its end. All
-four look equivalent, but their equivalence runs ended without a proof.
+Seven rows stay waived, which is five more than the requirements allow. Rows
+61 and 64 are equal only under a rule of the unit that feeds them. The gate
+mirror relies on a START entry ahead of every END after a core reset (row
+61), and the record builder relies on the parser result at every END (row
+64). Row 16 needs the line pool rules of the record builder, which hold at the
+rates of the receive stream. The record builder checker asserts these rules
+in every test that binds it (``a_end_has_ph``, ``a_pool_begin``,
+``a_pool_word``), but no proof covers them, and no legal stimulus breaks them,
+so no test can kill the rows. Row 18 defaults payload bits that no operation
+kind of the record copier reads, and its equivalence runs did not finish.
+``waivers.txt`` gives each row's runs.
 
 2.6 Coverage
 ------------
