@@ -81,11 +81,7 @@ module isl_capture_packer (
   localparam OW = `ISL_PKOP_W;
   localparam DW = OW - `ISL_PKOP_DATA_LSB;
   localparam WORD = 64;
-  localparam NB = `ISL_PK_OPEN_BUFS;
-  localparam NBAW = `ISL_PK_OPEN_BUFS_AW;
-  localparam NBRW = 16;
-  localparam NBOW = 21;
-  localparam NBEW = NBRW + NBOW + NSW;
+  localparam TAGW = `ISL_PK_BUF_TAG_W;
 
   localparam [LENW-1:0] MARKER_WORDS = `ISL_PK_MARKER_WORDS;
 
@@ -111,6 +107,8 @@ module isl_capture_packer (
   wire [  EW-1:0] c_epoch;
   wire [  TW-1:0] c_linear;
   wire [  TW-1:0] c_aux;
+  wire [  EW-1:0] c_aux_epoch;
+  wire [    31:0] c_delay;
   wire [ NSW-1:0] c_delta;
   wire [  EW-1:0] epoch;
   wire [    31:0] stop_count;
@@ -150,6 +148,8 @@ module isl_capture_packer (
       .m_item_epoch     (c_epoch),
       .m_item_linear    (c_linear),
       .m_item_aux       (c_aux),
+      .m_item_aux_epoch (c_aux_epoch),
+      .m_item_delay     (c_delay),
       .m_item_delta     (c_delta),
       .epoch            (epoch),
       .stop_count       (stop_count),
@@ -162,7 +162,6 @@ module isl_capture_packer (
   reg [POSW-1:0] pos_reg;
   reg [USEW-1:0] used_reg;
   reg [CW-1:0] buf_records_reg;
-  reg [NBOW-1:0] buf_octets_reg;
   reg [NSW-1:0] buf_first_reg;
   reg [NSW-1:0] buf_last_reg;
   reg [CW-1:0] timer_reg;
@@ -181,12 +180,8 @@ module isl_capture_packer (
   reg [EW-1:0] mk_epoch_reg;
   reg [3:0] mk_source_reg;
 
-  reg [NBRW+NBOW-1:0] nb_count_mem[0:NB-1];
-  reg [NSW-1:0] nb_first_mem[0:NB-1];
-  reg [NBAW:0] nb_wr_reg;
-  reg [NBAW:0] nb_rd_reg;
-  reg [CW-1:0] out_records_reg;
-  reg [CW-1:0] out_octets_reg;
+  wire nb_full;
+  wire [TAGW-1:0] open_tag;
 
   localparam WAITW = `ISL_PK_CLOSE_WAIT_W;
   localparam [WAITW-1:0] WAIT_LAST = `ISL_PK_CLOSE_WAIT - 1;
@@ -203,11 +198,18 @@ module isl_capture_packer (
 
   wire op_ready;
   wire copier_idle;
+  wire report_done;
+  wire report_valid;
+  wire report_kept;
+  wire [TAGW-1:0] report_tag;
   wire probe_done;
   wire probe_valid;
+  wire kept_done;
+  wire kept_valid;
   wire [CW-1:0] probe_records;
   wire [CW-1:0] probe_octets;
   reg [2:0] probe_count_reg;
+  reg [2:0] kept_count_reg;
   wire close_pending;
   wire [PW-1:0] commit_ptr;
 
@@ -241,10 +243,6 @@ module isl_capture_packer (
   wire [USEW-1:0] used_marker = used_reg + {{(USEW - LENW) {1'b0}}, MARKER_WORDS};
   wire pad_needed = (pos_reg[2:0] != 3'd0);
   wire [2:0] pad_words = 3'd0 - pos_reg[2:0];
-  wire                  nb_full = (nb_wr_reg[NBAW] != nb_rd_reg[NBAW])
-                                    && (nb_wr_reg[NBAW-1:0] == nb_rd_reg[NBAW-1:0]);
-  wire nb_empty = (nb_wr_reg == nb_rd_reg);
-  wire [NBEW-1:0] nb_head = {nb_count_mem[nb_rd_reg[NBAW-1:0]], nb_first_mem[nb_rd_reg[NBAW-1:0]]};
 
   // Only one close is in flight to the DMA, so a close never blocks the
   // copier behind it. A record that needs a close is dropped when the close
@@ -380,24 +378,28 @@ module isl_capture_packer (
           word1                = c_linear[TW-1:FW];
           word2                = c_delta;
         end else if (c_kind == `ISL_PK_ITEM_TRIGGER) begin
-          word0[`ISL_H0_LEN]   = `ISL_PK_MARKER_OCTETS;
-          word0[`ISL_H0_TYPE]  = `ISL_REC_TRIGGER;
-          word0[`ISL_H0_PORT]  = c_port;
-          word0[`ISL_H0_EPOCH] = c_epoch;
-          word0[`ISL_H0_LATE]  = c_late;
-          word0[`ISL_H0_FRAC]  = c_linear[FW-1:0];
-          word1                = c_linear[TW-1:FW];
-          word2                = c_aux[TW-1:FW];
-          word3                = {62'd0, c_flags};
+          word0[`ISL_H0_LEN]       = `ISL_PK_MARKER_OCTETS;
+          word0[`ISL_H0_TYPE]      = `ISL_REC_TRIGGER;
+          word0[`ISL_H0_PORT]      = c_port;
+          word0[`ISL_H0_EPOCH]     = c_epoch;
+          word0[`ISL_H0_LATE]      = c_late;
+          word0[`ISL_H0_FRAC]      = c_linear[FW-1:0];
+          word1                    = c_linear[TW-1:FW];
+          word2                    = c_aux[TW-1:FW];
+          word3[`ISL_PK_TR3_FLAGS] = c_flags;
+          word3[`ISL_PK_TR3_EPOCH] = c_aux_epoch;
+          word3[`ISL_PK_TR3_FRAC]  = c_aux[FW-1:0];
+          word3[`ISL_PK_TR3_DELAY] = c_delay;
         end else if (c_kind == `ISL_PK_ITEM_STOPPED) begin
-          word0[`ISL_H0_LEN]   = `ISL_PK_MARKER_OCTETS;
-          word0[`ISL_H0_TYPE]  = `ISL_REC_STOPPED;
-          word0[`ISL_H0_PORT]  = c_port;
-          word0[`ISL_H0_EPOCH] = c_epoch;
-          word0[`ISL_H0_FRAC]  = c_linear[FW-1:0];
-          word1                = c_linear[TW-1:FW];
-          word2                = {32'd0, stop_count};
-          word3                = c_aux[TW-1:FW];
+          word0[`ISL_H0_LEN]       = `ISL_PK_MARKER_OCTETS;
+          word0[`ISL_H0_TYPE]      = `ISL_REC_STOPPED;
+          word0[`ISL_H0_PORT]      = c_port;
+          word0[`ISL_H0_EPOCH]     = c_epoch;
+          word0[`ISL_H0_FRAC]      = c_linear[FW-1:0];
+          word1                    = c_linear[TW-1:FW];
+          word2[`ISL_PK_ST2_COUNT] = stop_count;
+          word2[`ISL_PK_ST2_EPOCH] = c_aux_epoch;
+          word3                    = c_aux[TW-1:FW];
         end else begin
           op_kind                     = `ISL_PKOP_COPY;
           op_len                      = c_len;
@@ -405,6 +407,8 @@ module isl_capture_packer (
           op_payload[`ISL_PKCP_FRAC]  = c_linear[FW-1:0];
           op_payload[`ISL_PKCP_EPOCH] = c_epoch;
           op_payload[`ISL_PKCP_LATE]  = c_late;
+          op_payload[`ISL_PKCP_PROBE] = item_probe;
+          op_payload[`ISL_PKCP_TAG]   = open_tag;
         end
       end
       ACT_DROP: begin
@@ -432,19 +436,54 @@ module isl_capture_packer (
   // =========================================================================
   // Error recovery
   // =========================================================================
-  wire done_pop = dma_buf_done && !nb_empty;
-  wire [CW-1:0] head_records = {{(CW - NBRW) {1'b0}}, nb_head[NBEW-1-:NBRW]};
-  wire [CW-1:0] head_octets = {{(CW - NBOW) {1'b0}}, nb_head[NSW+NBOW-1:NSW]};
-  wire [CW-1:0] out_records_now = out_records_reg - (done_pop ? head_records : {CW{1'b0}});
-  wire [CW-1:0] out_octets_now = out_octets_reg - (done_pop ? head_octets : {CW{1'b0}});
-  wire [CW-1:0] err_records = out_records_now + buf_records_reg;
-  wire [CW-1:0] err_octets = out_octets_now + {{(CW - NBOW) {1'b0}}, buf_octets_reg};
-  wire err_outstanding = !nb_empty && !(done_pop && (nb_wr_reg == nb_rd_reg + 1'b1));
-  wire [NBAW-1:0] nb_second_index = nb_rd_reg[NBAW-1:0] + 1'b1;
-  wire [NSW-1:0] err_first = err_outstanding ? (done_pop ? nb_first_mem[nb_second_index] : nb_head[NSW-1:0])
-                               : buf_first_reg;
+  wire [CW-1:0] err_records;
+  wire [CW-1:0] err_octets;
+  wire [CW-1:0] err_own_records;
+  wire [CW-1:0] err_own_octets;
+  wire err_outstanding;
+  wire [NSW-1:0] closed_first;
+  wire [NSW-1:0] err_first = err_outstanding ? closed_first : buf_first_reg;
+
+  // A placed drop marker weighs what it counts, every other record one
+  // record of its own octets.
+  wire place_go = act_go && (action == ACT_MARKER || action == ACT_PLACE);
+  wire [CW-1:0] place_records = (action == ACT_MARKER) ? mk_count_reg + mk_extra_count_reg
+                                                       : {{(CW - 1) {1'b0}}, 1'b1};
+  wire [CW-1:0] place_octets = (action == ACT_MARKER) ? mk_octets_reg + mk_extra_octets_reg
+                                                      : {{(CW - 14) {1'b0}}, item_octets};
+
+  // Counts of a placed builder marker go to its buffer, or after an error to
+  // the DMA error marker, as its buffer is lost by then.
+  wire kept_lost = kept_valid && (err_reg || err_start);
+
+  isl_pk_ledger u_ledger (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .place_valid     (place_go),
+      .place_records   (place_records),
+      .place_octets    (place_octets),
+      .place_own       (action == ACT_MARKER),
+      .close_valid     (act_go && action == ACT_CLOSE),
+      .close_first     (buf_first_reg),
+      .s_kept_valid    (kept_valid && !kept_lost),
+      .s_kept_tag      (report_tag),
+      .s_kept_records  (probe_records),
+      .s_kept_octets   (probe_octets),
+      .dma_buf_done    (dma_buf_done),
+      .error_start     (err_start),
+      .open_tag        (open_tag),
+      .full            (nb_full),
+      .lost_records    (err_records),
+      .lost_octets     (err_octets),
+      .lost_own_records(err_own_records),
+      .lost_own_octets (err_own_octets),
+      .lost_closed     (err_outstanding),
+      .lost_first      (closed_first)
+  );
+
   assign err_start = dma_error && !err_reg;
-  wire recovered = err_reg && copier_idle && !close_pending && (stg_free_ptr == commit_ptr);
+  wire recovered = err_reg && copier_idle && !close_pending && (stg_free_ptr == commit_ptr) &&
+      (kept_count_reg == 3'd0);
 
   // =========================================================================
   // Planner update
@@ -469,18 +508,10 @@ module isl_capture_packer (
   endfunction
 
   always @(posedge clk) begin
-    if (act_go && action == ACT_CLOSE) begin
-      nb_count_mem[nb_wr_reg[NBAW-1:0]] <= {buf_records_reg[NBRW-1:0], buf_octets_reg};
-      nb_first_mem[nb_wr_reg[NBAW-1:0]] <= buf_first_reg;
-    end
-  end
-
-  always @(posedge clk) begin
     if (!rst_n) begin
       pos_reg             <= {POSW{1'b0}};
       used_reg            <= {USEW{1'b0}};
       buf_records_reg     <= {CW{1'b0}};
-      buf_octets_reg      <= {NBOW{1'b0}};
       timer_reg           <= {CW{1'b0}};
       timer_expired_reg   <= 1'b0;
       err_reg             <= 1'b0;
@@ -491,15 +522,12 @@ module isl_capture_packer (
       mk_extra_count_reg  <= {CW{1'b0}};
       mk_extra_octets_reg <= {CW{1'b0}};
       probe_count_reg     <= 3'd0;
+      kept_count_reg      <= 3'd0;
       mk_source_reg       <= `ISL_DROP_STAGING;
-      nb_wr_reg           <= {(NBAW + 1) {1'b0}};
       close_owed_reg      <= 1'b0;
       close_wait_reg      <= {WAITW{1'b0}};
       close_stuck_reg     <= 1'b0;
       trig_stopped_reg    <= 1'b0;
-      nb_rd_reg           <= {(NBAW + 1) {1'b0}};
-      out_records_reg     <= {CW{1'b0}};
-      out_octets_reg      <= {CW{1'b0}};
       cnt_records_reg     <= {CW{1'b0}};
       cnt_markers_reg     <= {CW{1'b0}};
     end else begin
@@ -509,10 +537,12 @@ module isl_capture_packer (
       // them, and no marker is placed until then.
       probe_count_reg <= probe_count_reg + {2'b00, act_go && action == ACT_DROP && item_probe}
                          - {2'b00, probe_done};
+      kept_count_reg <= kept_count_reg + {2'b00, act_go && action == ACT_PLACE && item_probe}
+                        - {2'b00, kept_done};
       if (act_go && action == ACT_MARKER) begin
         mk_extra_count_reg  <= {CW{1'b0}};
         mk_extra_octets_reg <= {CW{1'b0}};
-      end else if (probe_valid) begin
+      end else if (probe_valid || kept_lost) begin
         mk_extra_count_reg  <= mk_extra_count_reg + probe_records;
         mk_extra_octets_reg <= mk_extra_octets_reg + probe_octets;
       end
@@ -555,22 +585,11 @@ module isl_capture_packer (
         stop_close_reg <= 1'b1;
       end
 
-      // completed buffers
-      if (done_pop) begin
-        nb_rd_reg <= nb_rd_reg + 1'b1;
-      end
-      out_records_reg <= out_records_now;
-      out_octets_reg  <= out_octets_now;
-
       if (err_start) begin
         // everything not done is lost
         err_reg         <= 1'b1;
-        nb_rd_reg       <= nb_wr_reg;
-        out_records_reg <= {CW{1'b0}};
-        out_octets_reg  <= {CW{1'b0}};
         used_reg        <= {USEW{1'b0}};
         buf_records_reg <= {CW{1'b0}};
-        buf_octets_reg  <= {NBOW{1'b0}};
         if (err_records != {CW{1'b0}}) begin
           mk_count_reg  <= mk_count_reg + err_records;
           mk_octets_reg <= mk_octets_reg + err_octets;
@@ -596,20 +615,14 @@ module isl_capture_packer (
               used_reg <= used_reg + {{(USEW - 3) {1'b0}}, pad_words};
             end
             ACT_CLOSE: begin
-              nb_wr_reg <= nb_wr_reg + 1'b1;
-              out_records_reg <= out_records_now + buf_records_reg;
-              out_octets_reg <= out_octets_now + {{(CW - NBOW) {1'b0}}, buf_octets_reg};
-              used_reg <= {USEW{1'b0}};
+              used_reg        <= {USEW{1'b0}};
               buf_records_reg <= {CW{1'b0}};
-              buf_octets_reg <= {NBOW{1'b0}};
             end
             ACT_MARKER, ACT_PLACE: begin
               pos_reg         <= pos_reg + {{(POSW - LENW) {1'b0}},
                                                           (action == ACT_MARKER) ? MARKER_WORDS : item_words};
               used_reg <= (action == ACT_MARKER) ? used_marker : used_item;
               buf_records_reg <= buf_records_reg + 1'b1;
-              buf_octets_reg  <= buf_octets_reg + ((action == ACT_MARKER)
-                                               ? `ISL_PK_MARKER_OCTETS : {7'd0, item_octets});
               if (!open) begin
                 buf_first_reg <= place_ns;
               end
@@ -651,10 +664,14 @@ module isl_capture_packer (
   // =========================================================================
   // Drop counters
   // =========================================================================
+  // The records that the packer's own markers count are in the drop
+  // counters already, so an error adds only the rest of what it loses.
   wire drop_counted = act_go && action == ACT_DROP;
   wire err_counted = err_start && err_records != {CW{1'b0}};
-  wire [CW-1:0] drops_add = err_counted ? err_records : {{(CW - 1) {1'b0}}, drop_counted};
-  wire [CW-1:0] drop_octets_add = err_counted ? err_octets : (drop_counted ? drop_octets : {CW{1'b0}});
+  wire [CW-1:0] err_new_records = err_records - err_own_records;
+  wire [CW-1:0] err_new_octets = err_octets - err_own_octets;
+  wire [CW-1:0] drops_add = err_counted ? err_new_records : {{(CW - 1) {1'b0}}, drop_counted};
+  wire [CW-1:0] drop_octets_add = err_counted ? err_new_octets : (drop_counted ? drop_octets : {CW{1'b0}});
   wire [CW-1:0] lost_octets = trig_lost ? `ISL_PK_MARKER_OCTETS : {CW{1'b0}};
 
   // The increments are registered before they are added, which keeps the
@@ -675,8 +692,8 @@ module isl_capture_packer (
     end else begin
       drops_inc_reg         <= drops_add + {{(CW - 1) {1'b0}}, trig_lost};
       drop_octets_inc_reg   <= drop_octets_add + lost_octets;
-      probe_drops_reg       <= probe_valid ? probe_records : {CW{1'b0}};
-      probe_drop_octets_reg <= probe_valid ? probe_octets : {CW{1'b0}};
+      probe_drops_reg       <= (probe_valid || kept_lost) ? probe_records : {CW{1'b0}};
+      probe_drop_octets_reg <= (probe_valid || kept_lost) ? probe_octets : {CW{1'b0}};
       cnt_drops_reg         <= cnt_drops_reg + drops_inc_reg + probe_drops_reg;
       cnt_drop_octets_reg   <= cnt_drop_octets_reg + drop_octets_inc_reg + probe_drop_octets_reg;
     end
@@ -706,8 +723,10 @@ module isl_capture_packer (
       .s_rd_data      (s_rd_data),
       .m_rel_valid    (m_rel_valid),
       .m_rel_len      (m_rel_len),
-      .m_probe_done   (probe_done),
-      .m_probe_valid  (probe_valid),
+      .m_probe_done   (report_done),
+      .m_probe_valid  (report_valid),
+      .m_probe_kept   (report_kept),
+      .m_probe_tag    (report_tag),
       .m_probe_records(probe_records),
       .m_probe_octets (probe_octets),
       .m_line_valid   (line_valid),
@@ -725,6 +744,10 @@ module isl_capture_packer (
   );
 
   assign close_pending = m_buf_valid;
+  assign probe_done    = report_done && !report_kept;
+  assign probe_valid   = report_valid && !report_kept;
+  assign kept_done     = report_done && report_kept;
+  assign kept_valid    = report_valid && report_kept;
 
   isl_staging u_staging (
       .clk           (clk),
@@ -748,7 +771,7 @@ module isl_capture_packer (
   assign stg_commit_ptr = commit_ptr;
 
   // Record times come with the lane items.
-  wire unused_inputs = &{1'b0, core_time, c_aux[FW-1:0]};
+  wire unused_inputs = &{1'b0, core_time};
 
   // =========================================================================
   // Status

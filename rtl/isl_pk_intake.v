@@ -44,6 +44,8 @@ module isl_pk_intake (
     output wire [   `ISL_EPOCH_W-1:0] m_item_epoch,
     output wire [    `ISL_TIME_W-1:0] m_item_linear,
     output wire [    `ISL_TIME_W-1:0] m_item_aux,
+    output wire [   `ISL_EPOCH_W-1:0] m_item_aux_epoch,
+    output wire [               31:0] m_item_delay,
     output wire [      `ISL_NS_W-1:0] m_item_delta,
     // status
     output wire [   `ISL_EPOCH_W-1:0] epoch,
@@ -104,6 +106,13 @@ module isl_pk_intake (
   reg [TW-1:0] offset_reg;
   reg step_ack_reg;
 
+  // The epoch before the last step, for a notice whose event lies before a
+  // STEP item that has already passed. Steps drain from both lanes before
+  // the next one is taken, so one epoch back is enough.
+  reg [TW-1:0] step_time_reg;
+  reg [EW-1:0] prev_epoch_reg;
+  reg [TW-1:0] prev_offset_reg;
+
   reg a_valid_reg;
   reg [1:0] a_kind_reg;
   reg [1:0] a_port_reg;
@@ -131,6 +140,9 @@ module isl_pk_intake (
   reg [HW:0] b_diff_lo_reg;
   reg [HW-1:0] b_aux_hi_reg;
   reg [HW:0] b_aux_lo_reg;
+  reg [HW-1:0] b_aux_offset_hi_reg;
+  reg [EW-1:0] b_aux_epoch_reg;
+  reg [31:0] b_delay_reg;
 
   reg c_valid_reg;
   reg [1:0] c_kind_reg;
@@ -142,12 +154,15 @@ module isl_pk_intake (
   reg [EW-1:0] c_epoch_reg;
   reg [TW-1:0] c_linear_reg;
   reg [TW-1:0] c_aux_reg;
+  reg [EW-1:0] c_aux_epoch_reg;
+  reg [31:0] c_delay_reg;
   reg [NSW-1:0] c_delta_reg;
 
   // Triggered stop: a TRIGGER marker that starts the post-trigger count, the
   // records counted after it, then one STOPPED marker
   reg [TW-1:0] passed_time_reg;
   reg item_passed_reg;
+  reg item_step_reg;
   reg [TW-1:0] item_time_reg;
   reg stop_armed_reg;
   reg stop_due_reg;
@@ -156,10 +171,16 @@ module isl_pk_intake (
   reg [31:0] stop_count_reg;
   reg [1:0] stop_seq_reg;
   reg [TW-1:0] stop_event_reg;
+  reg [EW-1:0] stop_epoch_reg;
+  reg [TW-1:0] stop_offset_reg;
 
-  // A notice is behind when a lane item at or after its time has passed.
-  wire trig_behind = item_passed_reg && (item_time_reg >= th_time);
-  wire trig_due = trig_any && (trig_behind || (a_valid_reg && a_time_reg >= th_time));
+  // A notice goes ahead of the first record at or after its time and of the
+  // first STEP item after it. It is behind when such an item has passed.
+  wire a_is_step = a_valid_reg && (a_kind_reg == `ISL_ITEM_STEP);
+  wire item_after = item_step_reg ? (item_time_reg > th_time) : (item_time_reg >= th_time);
+  wire a_after = a_is_step ? (a_time_reg > th_time) : (a_time_reg >= th_time);
+  wire trig_behind = item_passed_reg && item_after;
+  wire trig_due = trig_any && (trig_behind || (a_valid_reg && a_after));
   wire inject = stop_due_reg || trig_due;
   wire inject_stop = stop_due_reg;
   wire start_stop = !inject_stop && th_stop && cfg_mode ==
@@ -168,11 +189,17 @@ module isl_pk_intake (
   wire post_active = stop_armed_reg && !stop_due_reg && !stop_sent_reg;
 
   // A marker takes the epoch and offset in force before the item in stage a.
-  wire a_is_step = a_valid_reg && (a_kind_reg == `ISL_ITEM_STEP);
+  // A late TRIGGER marker takes the time of the item before it, as a late
+  // lane item does, and gives its own times in the epoch of its event.
   wire [EW-1:0] mark_epoch = a_is_step ? a_old_epoch_reg : epoch_reg;
   wire [TW-1:0] mark_offset = a_is_step ? a_old_reg : offset_reg;
-  wire [TW-1:0] mark_time = inject_stop ? passed_time_reg : th_time;
+  wire [TW-1:0] mark_time = (inject_stop || trig_behind) ? passed_time_reg : th_time;
   wire [TW-1:0] mark_aux = inject_stop ? stop_event_reg : th_fire;
+  wire event_current = (th_time >= step_time_reg);
+  wire [EW-1:0] event_epoch = event_current ? epoch_reg : prev_epoch_reg;
+  wire [TW-1:0] event_offset = event_current ? offset_reg : prev_offset_reg;
+  wire [EW-1:0] aux_epoch = inject_stop ? stop_epoch_reg : event_epoch;
+  wire [TW-1:0] aux_offset = inject_stop ? stop_offset_reg : event_offset;
 
   wire c_take = m_item_ready;
   wire c_load = b_valid_reg && (!c_valid_reg || c_take);
@@ -193,6 +220,9 @@ module isl_pk_intake (
       epoch_reg       <= {EW{1'b0}};
       offset_reg      <= {TW{1'b0}};
       step_ack_reg    <= 1'b0;
+      step_time_reg   <= {TW{1'b0}};
+      prev_epoch_reg  <= {EW{1'b0}};
+      prev_offset_reg <= {TW{1'b0}};
       a_valid_reg     <= 1'b0;
       b_valid_reg     <= 1'b0;
       c_valid_reg     <= 1'b0;
@@ -206,8 +236,11 @@ module isl_pk_intake (
     end else begin
       step_ack_reg <= step_take;
       if (step_take) begin
-        epoch_reg  <= step_epoch;
-        offset_reg <= step_offset;
+        epoch_reg       <= step_epoch;
+        offset_reg      <= step_offset;
+        step_time_reg   <= s_item_time;
+        prev_epoch_reg  <= epoch_reg;
+        prev_offset_reg <= offset_reg;
       end
       if (a_load) begin
         a_valid_reg <= 1'b1;
@@ -250,11 +283,13 @@ module isl_pk_intake (
         stop_sent_reg <= 1'b1;
       end else if (b_mark && start_stop) begin
         stop_armed_reg <= 1'b1;
-        post_left_reg  <= cfg_post_count;
+        post_left_reg <= cfg_post_count;
         stop_count_reg <= cfg_post_count;
-        stop_seq_reg   <= th_seq;
+        stop_seq_reg <= th_seq;
         stop_event_reg <= th_time;
-        stop_due_reg   <= (cfg_post_count == 32'd0);
+        stop_epoch_reg <= event_epoch;
+        stop_offset_reg <= event_offset;
+        stop_due_reg <= (cfg_post_count == 32'd0);
       end else if (b_load && post_active && a_kind_reg == `ISL_ITEM_RECORD) begin
         post_left_reg <= post_left_reg - 32'd1;
         stop_due_reg  <= (post_left_reg == 32'd1);
@@ -280,6 +315,7 @@ module isl_pk_intake (
     end
     if (b_load) begin
       item_time_reg <= a_time_reg;
+      item_step_reg <= a_is_step;
     end
     if (b_load) begin
       b_kind_reg    <= a_kind_reg;
@@ -302,11 +338,14 @@ module isl_pk_intake (
       b_epoch_reg <= mark_epoch;
     end
     if (b_load || b_mark) begin
-      b_time_hi_reg   <= in_time[TW-1:HW];
-      b_offset_hi_reg <= in_offset[TW-1:HW];
-      b_sum_lo_reg    <= {1'b0, in_time[HW-1:0]} + {1'b0, in_offset[HW-1:0]};
-      b_aux_hi_reg    <= mark_aux[TW-1:HW];
-      b_aux_lo_reg    <= {1'b0, mark_aux[HW-1:0]} + {1'b0, in_offset[HW-1:0]};
+      b_time_hi_reg       <= in_time[TW-1:HW];
+      b_offset_hi_reg     <= in_offset[TW-1:HW];
+      b_sum_lo_reg        <= {1'b0, in_time[HW-1:0]} + {1'b0, in_offset[HW-1:0]};
+      b_aux_hi_reg        <= mark_aux[TW-1:HW];
+      b_aux_lo_reg        <= {1'b0, mark_aux[HW-1:0]} + {1'b0, aux_offset[HW-1:0]};
+      b_aux_offset_hi_reg <= aux_offset[TW-1:HW];
+      b_aux_epoch_reg     <= aux_epoch;
+      b_delay_reg         <= th_fire[FW+31:FW] - th_time[FW+31:FW];
     end
     if (c_load) begin
       c_kind_reg <= b_kind_reg;
@@ -321,8 +360,11 @@ module isl_pk_intake (
         b_sum_lo_reg[HW-1:0]
       };
       c_aux_reg <= {
-        b_aux_hi_reg + b_offset_hi_reg + {{(HW - 1) {1'b0}}, b_aux_lo_reg[HW]}, b_aux_lo_reg[HW-1:0]
+        b_aux_hi_reg + b_aux_offset_hi_reg + {{(HW - 1) {1'b0}}, b_aux_lo_reg[HW]},
+        b_aux_lo_reg[HW-1:0]
       };
+      c_aux_epoch_reg <= b_aux_epoch_reg;
+      c_delay_reg <= b_delay_reg;
       c_delta_reg <= {
         b_offset_hi_reg - b_old_hi_reg - {{(HW - 1) {1'b0}}, b_diff_lo_reg[HW]},
         b_diff_lo_reg[HW-1:FW]
@@ -333,19 +375,21 @@ module isl_pk_intake (
   // =========================================================================
   // Outputs
   // =========================================================================
-  assign m_item_valid  = c_valid_reg;
-  assign m_item_kind   = c_kind_reg;
-  assign m_item_port   = c_port_reg;
-  assign m_item_addr   = c_addr_reg;
-  assign m_item_len    = c_len_reg;
-  assign m_item_late   = c_late_reg;
-  assign m_item_flags  = c_flags_reg;
-  assign m_item_epoch  = c_epoch_reg;
-  assign m_item_linear = c_linear_reg;
-  assign m_item_aux    = c_aux_reg;
-  assign m_item_delta  = c_delta_reg;
-  assign epoch         = epoch_reg;
-  assign stop_count    = stop_count_reg;
-  assign trig_lost     = trig_lost_reg;
+  assign m_item_valid     = c_valid_reg;
+  assign m_item_kind      = c_kind_reg;
+  assign m_item_port      = c_port_reg;
+  assign m_item_addr      = c_addr_reg;
+  assign m_item_len       = c_len_reg;
+  assign m_item_late      = c_late_reg;
+  assign m_item_flags     = c_flags_reg;
+  assign m_item_epoch     = c_epoch_reg;
+  assign m_item_linear    = c_linear_reg;
+  assign m_item_aux       = c_aux_reg;
+  assign m_item_aux_epoch = c_aux_epoch_reg;
+  assign m_item_delay     = c_delay_reg;
+  assign m_item_delta     = c_delta_reg;
+  assign epoch            = epoch_reg;
+  assign stop_count       = stop_count_reg;
+  assign trig_lost        = trig_lost_reg;
 
 endmodule

@@ -23,9 +23,11 @@ module isl_record_copier (
     input  wire [ `ISL_PORTS*`ISL_RB_LINE_W-1:0] s_rd_data,
     output wire [                `ISL_PORTS-1:0] m_rel_valid,
     output wire [ `ISL_PORTS*`ISL_REC_LEN_W-1:0] m_rel_len,
-    // counts of dropped builder markers
+    // counts of builder markers, dropped or placed
     output wire                                  m_probe_done,
     output wire                                  m_probe_valid,
+    output wire                                  m_probe_kept,
+    output wire [         `ISL_PK_BUF_TAG_W-1:0] m_probe_tag,
     output wire [                `ISL_CNT_W-1:0] m_probe_records,
     output wire [                `ISL_CNT_W-1:0] m_probe_octets,
     // staging lines
@@ -195,6 +197,7 @@ module isl_record_copier (
   wire [LENW-1:0] op_len = op_head[`ISL_PKOP_LEN];
   wire [OW-`ISL_PKOP_DATA_LSB-1:0] op_payload = op_head[`ISL_PKOP_DATA];
   wire op_probe = (op_kind == `ISL_PKOP_DROP) && op_payload[`ISL_PKDR_PROBE];
+  wire op_kept_probe = (op_kind == `ISL_PKOP_COPY) && op_payload[`ISL_PKCP_PROBE];
   wire probe_last;
 
   reg [LENW-1:0] done_reg;
@@ -344,13 +347,16 @@ module isl_record_copier (
   assign m_rel_valid = rel_pulse;
 
   // =========================================================================
-  // Dropped builder markers
+  // Builder marker counts
   // =========================================================================
   // A dropped record of marker length is read before its space is released.
   // When it is a record builder's drop marker, the records and octets it
-  // counts replace the one record of 32 octets that the planner counted.
+  // counts replace the one record of 32 octets that the planner counted. A
+  // placed record of marker length reports the same counts as it is copied,
+  // with the tag of its host buffer, for the case that a DMA error loses it.
   wire probe_two_lines = (op_offset > 3'd4);
-  wire probe_step = !op_empty && op_probe && step;
+  wire probe_step = !op_empty && (op_probe || op_kept_probe) && step;
+  wire probe_end = op_probe ? probe_last : op_done;
   wire probe_w2_first = !(op_offset[2] && op_offset[1]);
   wire [2:0] probe_w2_index = op_offset + 3'd2;
 
@@ -361,6 +367,10 @@ module isl_record_copier (
   reg probe_fin_reg;
   reg probe_done_reg;
   reg probe_valid_reg;
+  reg probe_fin_kept_reg;
+  reg probe_kept_reg;
+  reg [`ISL_PK_BUF_TAG_W-1:0] probe_fin_tag_reg;
+  reg [`ISL_PK_BUF_TAG_W-1:0] probe_tag_reg;
   reg [`ISL_CNT_W-1:0] probe_records_reg;
   reg [`ISL_CNT_W-1:0] probe_octets_reg;
 
@@ -375,6 +385,12 @@ module isl_record_copier (
     end
     probe_records_reg <= probe_w2_reg[31:0] - 1'b1;
     probe_octets_reg  <= probe_w2_reg[63:32] - `ISL_PK_MARKER_OCTETS;
+    if (probe_step) begin
+      probe_fin_kept_reg <= op_kept_probe;
+      probe_fin_tag_reg  <= op_payload[`ISL_PKCP_TAG];
+    end
+    probe_kept_reg <= probe_fin_kept_reg;
+    probe_tag_reg  <= probe_fin_tag_reg;
   end
 
   always @(posedge clk) begin
@@ -383,7 +399,7 @@ module isl_record_copier (
       probe_done_reg  <= 1'b0;
       probe_valid_reg <= 1'b0;
     end else begin
-      probe_fin_reg   <= probe_step && probe_last;
+      probe_fin_reg   <= probe_step && probe_end;
       probe_done_reg  <= probe_fin_reg;
       probe_valid_reg <= probe_fin_reg && probe_hit;
     end
@@ -391,6 +407,8 @@ module isl_record_copier (
 
   assign m_probe_done    = probe_done_reg;
   assign m_probe_valid   = probe_valid_reg;
+  assign m_probe_kept    = probe_kept_reg;
+  assign m_probe_tag     = probe_tag_reg;
   assign m_probe_records = probe_records_reg;
   assign m_probe_octets  = probe_octets_reg;
 

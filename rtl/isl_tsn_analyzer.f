@@ -65,6 +65,7 @@ rtl/isl_hdr_regs.v
 rtl/isl_hdr_result.v
 rtl/isl_lat_corr.v
 rtl/isl_pk_intake.v
+rtl/isl_pk_ledger.v
 rtl/isl_port_pipe.v
 rtl/isl_port_time.v
 rtl/isl_pps.v

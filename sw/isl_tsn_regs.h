@@ -437,6 +437,22 @@
 #define ISL_DROP_SPAN_NS_SHIFT          32u
 #define ISL_DROP_SPAN_NS_MASK           0xFFFFFFFF00000000ull
 
+/* TRIGGER record, word 3: word 2 is the fire time in the event epoch */
+#define ISL_TRIG_FIRE_LATE              0x0000000000000001ull
+#define ISL_TRIG_STOP                   0x0000000000000002ull
+#define ISL_TRIG_EVENT_EPOCH_SHIFT      4u
+#define ISL_TRIG_EVENT_EPOCH_MASK       0x00000000000000F0ull
+#define ISL_TRIG_FRAC_SHIFT             16u
+#define ISL_TRIG_FRAC_MASK              0x00000000FFFF0000ull
+#define ISL_TRIG_DELAY_SHIFT            32u
+#define ISL_TRIG_DELAY_MASK             0xFFFFFFFF00000000ull
+
+/* STOPPED record, word 2: word 3 is the stopping event's time in its epoch */
+#define ISL_STOP_POST_COUNT_SHIFT       0u
+#define ISL_STOP_POST_COUNT_MASK        0x00000000FFFFFFFFull
+#define ISL_STOP_EVENT_EPOCH_SHIFT      32u
+#define ISL_STOP_EVENT_EPOCH_MASK       0x0000000F00000000ull
+
 /* -----------------------------------------------------------------------------
  * Completion entries, 32 octets, offsets in octets
  * ----------------------------------------------------------------------------- */

@@ -141,7 +141,7 @@ module isl_capture_packer_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         isl_capture_packer.act_go && isl_capture_packer.action == 3'd2 |-> !isl_capture_packer.nb_full);
     a_done_expected :
-    assert property (@(posedge clk) disable iff (!rst_n) dma_buf_done && !isl_capture_packer.err_reg |-> !isl_capture_packer.nb_empty);
+    assert property (@(posedge clk) disable iff (!rst_n) dma_buf_done && !isl_capture_packer.err_reg |-> !u_ledger.empty);
 
     // =========================================================================
     // Invariants
@@ -248,7 +248,29 @@ module isl_capture_packer_checker (
                      probe_wait_max);
     a_probe_in_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-        u_copier.probe_step |-> u_copier.op_kind == 2'd2);
+        u_copier.probe_step |-> u_copier.op_kind == 2'd2 || u_copier.op_kind == 2'd0);
+
+    // counts of placed builder markers and the ledger
+    a_kept_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.kept_count_reg <= 3'd6
+        && !(isl_capture_packer.kept_done && isl_capture_packer.kept_count_reg == 3'd0));
+    a_kept_not_popped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_ledger.kept_closed && u_ledger.done_pop |-> u_ledger.kept_index != u_ledger.rd_index);
+    a_kept_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_ledger.kept_closed |-> !u_ledger.empty
+        && 7'(u_ledger.s_kept_tag - u_ledger.rd_reg) < 7'(u_ledger.wr_reg - u_ledger.rd_reg));
+    a_recover_after_reports :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.recovered |-> isl_capture_packer.kept_count_reg == 3'd0);
+
+    // A TRIGGER marker in its place gives its times in the epoch of that place.
+    a_trigger_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_intake.b_mark && !u_intake.inject_stop && !u_intake.trig_behind
+        |-> u_intake.event_epoch == u_intake.mark_epoch);
 
     a_stop_marker_first :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -291,8 +313,9 @@ module isl_capture_packer_checker (
     // =========================================================================
     // Every drop marker counts exactly what was dropped since the previous
     // one: one record of its own size for each dropped item, what a dropped
-    // builder marker counted beyond that, and the records that a DMA error
-    // took from staging.
+    // builder marker counted beyond that, the records that a DMA error took
+    // from staging, and what builder markers copied before the error and read
+    // after it counted beyond one record.
     logic [31:0] owed_records;
     logic [31:0] owed_octets;
     wire  [63:0] op_word0 = isl_capture_packer.op_data[27+:64];
@@ -300,6 +323,7 @@ module isl_capture_packer_checker (
     wire         marker_push = isl_capture_packer.op_push && isl_capture_packer.op_data[1:0] == 2'd1 &&
                                op_word0[19:16] == 4'd2;
     wire         item_dropped = isl_capture_packer.act_go && isl_capture_packer.action == 3'd5;
+    wire         probe_counted = isl_capture_packer.probe_valid || isl_capture_packer.kept_lost;
     wire  [31:0] owed_records_now = marker_push ? 32'd0 : owed_records;
     wire  [31:0] owed_octets_now = marker_push ? 32'd0 : owed_octets;
 
@@ -309,10 +333,10 @@ module isl_capture_packer_checker (
             owed_octets  <= 32'd0;
         end else begin
             owed_records <= owed_records_now + 32'(item_dropped) +
-                (isl_capture_packer.probe_valid ? isl_capture_packer.probe_records : 32'd0) +
+                (probe_counted ? isl_capture_packer.probe_records : 32'd0) +
                 (isl_capture_packer.err_counted ? isl_capture_packer.err_records : 32'd0);
             owed_octets <= owed_octets_now + (item_dropped ? isl_capture_packer.drop_octets : 32'd0) +
-                (isl_capture_packer.probe_valid ? isl_capture_packer.probe_octets : 32'd0) +
+                (probe_counted ? isl_capture_packer.probe_octets : 32'd0) +
                 (isl_capture_packer.err_counted ? isl_capture_packer.err_octets : 32'd0);
         end
     end

@@ -37,6 +37,8 @@
 `define ISL_PKCP_FRAC 79:64
 `define ISL_PKCP_EPOCH 83:80
 `define ISL_PKCP_LATE 84
+`define ISL_PKCP_PROBE 85
+`define ISL_PKCP_TAG 92:86
 
 // DROP data: read the record first, it may be a builder's drop marker
 `define ISL_PKDR_PROBE 0
@@ -56,6 +58,14 @@
 `define ISL_PK_WORDS_4K 512
 `define ISL_PK_STG_LIMIT 4095
 
+// TRIGGER word 3 and STOPPED word 2
+`define ISL_PK_TR3_FLAGS 1:0
+`define ISL_PK_TR3_EPOCH 7:4
+`define ISL_PK_TR3_FRAC 31:16
+`define ISL_PK_TR3_DELAY 63:32
+`define ISL_PK_ST2_COUNT 31:0
+`define ISL_PK_ST2_EPOCH 35:32
+
 // Close flags
 `define ISL_PK_CLOSE_TIMER 0
 `define ISL_PK_CLOSE_STOP 1
@@ -63,6 +73,7 @@
 // Buffers closed and not yet done, kept for DMA error accounting
 `define ISL_PK_OPEN_BUFS 64
 `define ISL_PK_OPEN_BUFS_AW 6
+`define ISL_PK_BUF_TAG_W 7
 
 // Cycles a close may wait for the DMA before records that need a close drop
 `define ISL_PK_CLOSE_WAIT 512

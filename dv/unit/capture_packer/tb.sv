@@ -177,9 +177,16 @@ module tb;
         bit [3:0]        flags;
     } close_t;
 
+    // What a DMA error counts for a buffer: drop markers weigh what they
+    // count, and the packer's own markers are kept apart because their
+    // records are in PK_DROPS already.
     typedef struct {
         int unsigned     records;
         int unsigned     octets;
+        int unsigned     own_records;
+        int unsigned     own_octets;
+        int unsigned     builder_markers;
+        int unsigned     own_markers;
         longint unsigned first;
     } open_buf_t;
 
@@ -191,6 +198,13 @@ module tb;
     longint unsigned          m_abs_pos;
     int unsigned              m_buf_recs;
     int unsigned              m_buf_octs;
+    int unsigned              m_buf_own_recs;
+    int unsigned              m_buf_own_octs;
+    int unsigned              m_buf_weight_recs;
+    int unsigned              m_buf_builder_markers;
+    int unsigned              m_buf_own_markers;
+    int unsigned              m_lost_builder_markers = 0;
+    int unsigned              m_lost_own_markers = 0;
     longint unsigned          m_buf_first;
     longint unsigned          m_buf_last;
     int unsigned              mk_count;
@@ -225,6 +239,11 @@ module tb;
         m_abs_pos = 0;
         m_buf_recs = 0;
         m_buf_octs = 0;
+        m_buf_own_recs = 0;
+        m_buf_own_octs = 0;
+        m_buf_weight_recs = 0;
+        m_buf_builder_markers = 0;
+        m_buf_own_markers = 0;
         mk_count = 0;
         mk_octets = 0;
         mk_src = SRC_STAGING;
@@ -272,21 +291,40 @@ module tb;
         c.last    = m_buf_last;
         c.flags   = flags;
         exp_closes.push_back(c);
-        b.records = m_buf_recs;
-        b.octets  = m_buf_octs;
-        b.first   = m_buf_first;
+        b.records     = m_buf_weight_recs;
+        b.octets      = m_buf_octs;
+        b.own_records = m_buf_own_recs;
+        b.own_octets  = m_buf_own_octs;
+        b.builder_markers = m_buf_builder_markers;
+        b.own_markers = m_buf_own_markers;
+        b.first       = m_buf_first;
         m_done_q.push_back(b);
         if (m_close_frozen) m_close_held = 1;
-        m_used     = 0;
-        m_buf_recs = 0;
-        m_buf_octs = 0;
+        m_used            = 0;
+        m_buf_recs        = 0;
+        m_buf_octs        = 0;
+        m_buf_own_recs    = 0;
+        m_buf_own_octs    = 0;
+        m_buf_weight_recs = 0;
+        m_buf_builder_markers = 0;
+        m_buf_own_markers = 0;
     endfunction
 
-    function automatic void count_record(input longint unsigned t, input int unsigned octets);
+    // weight_recs and weight_octs: what a DMA error counts for the record
+    function automatic void count_record(input longint unsigned t, input int unsigned weight_recs,
+                                         input int unsigned weight_octs, input bit own = 0,
+                                         input bit builder = 0);
         if (m_buf_recs == 0) m_buf_first = t;
         m_buf_last = t;
         m_buf_recs++;
-        m_buf_octs += octets;
+        m_buf_weight_recs += weight_recs;
+        m_buf_octs += weight_octs;
+        if (own) begin
+            m_buf_own_recs += weight_recs;
+            m_buf_own_octs += weight_octs;
+        end
+        if (own) m_buf_own_markers++;
+        if (builder) m_buf_builder_markers++;
         m_cnt_records++;
     endfunction
 
@@ -296,7 +334,7 @@ module tb;
         put_word(mk_last[79:16]);
         put_word({mk_octets, mk_count});
         put_word(mk_first);
-        count_record(mk_last[79:16], 32);
+        count_record(mk_last[79:16], mk_count, mk_octets, 1);
         m_cnt_markers++;
         mk_count  = 0;
         mk_octets = 0;
@@ -389,10 +427,18 @@ module tb;
     // One lane item. For a record, words holds the record as the builder wrote it.
     // Marker contents for kinds 2 (TRIGGER) and 3 (STOPPED)
     bit [TW-1:0] mk_aux;
+    bit [3:0]    mk_aux_epoch;
+    bit [TW-1:0] mk_aux_offset;
+    bit [31:0]   mk_delay;
+    bit          mk_late;
     bit [1:0]    mk_seq;
     bit [1:0]    mk_flags;
     bit [31:0]   mk_n;
     bit          m_trig_stopped;
+    // the step before the current epoch, for notices placed behind it
+    bit [TW-1:0] m_step_time;
+    bit [3:0]    m_prev_epoch;
+    bit [TW-1:0] m_prev_offset;
 
     function automatic void model_item(input int kind, input bit [TW-1:0] mono, input bit late,
                                        input bit [3:0] new_epoch, input bit [TW-1:0] new_offset,
@@ -407,12 +453,15 @@ module tb;
         bit is_step;
         is_step = (kind == 1);
         if (is_step) begin
-            delta    = new_offset - m_offset;
-            m_epoch  = new_epoch;
-            m_offset = new_offset;
+            delta         = new_offset - m_offset;
+            m_step_time   = mono;
+            m_prev_epoch  = m_epoch;
+            m_prev_offset = m_offset;
+            m_epoch       = new_epoch;
+            m_offset      = new_offset;
         end
         lin = mono + m_offset;
-        aux_lin = mk_aux + m_offset;
+        aux_lin = mk_aux + mk_aux_offset;
         n   = (kind != 0) ? 4 : words.size();
         if (kind == 0) begin
             w0_in = words[0];
@@ -447,18 +496,18 @@ module tb;
             put_word(64'd0);
             m_cnt_markers++;
         end else if (kind == 2) begin
-            put_word({lin[15:0], 22'd0, m_epoch, mk_seq, 4'd4, 16'd32});
+            put_word({lin[15:0], 21'd0, mk_late, m_epoch, mk_seq, 4'd4, 16'd32});
             put_word(lin[79:16]);
             put_word(aux_lin[79:16]);
-            put_word({62'd0, mk_flags});
+            put_word({mk_delay, aux_lin[15:0], 8'd0, mk_aux_epoch, 2'd0, mk_flags});
             m_cnt_markers++;
         end else if (kind == 3) begin
             put_word({lin[15:0], 22'd0, m_epoch, mk_seq, 4'd5, 16'd32});
             put_word(lin[79:16]);
-            put_word({32'd0, mk_n});
+            put_word({28'd0, mk_aux_epoch, mk_n});
             put_word(aux_lin[79:16]);
             m_cnt_markers++;
-            count_record(lin[79:16], n * 8);
+            count_record(lin[79:16], 1, n * 8);
             return;
         end else begin
             w0 = words[0];
@@ -469,7 +518,9 @@ module tb;
             if (n > 1) put_word(lin[79:16]);
             for (int k = 2; k < n; k++) put_word(words[k]);
         end
-        count_record(lin[79:16], n * 8);
+        if (kind == 0 && n == 4 && w0_in[19:16] == T_DROP && w0_in[31:28] == 4'd0)
+            count_record(lin[79:16], w2_in[31:0], w2_in[63:32], 0, 1);
+        else count_record(lin[79:16], 1, n * 8);
         if (m_used == m_cap && !close_blocked()) model_close(4'd0);
     endfunction
 
@@ -486,12 +537,15 @@ module tb;
     endfunction
 
     // Trigger notices and the post-trigger count
+    // late: the firing was late; behind: a lane item at or after the event
+    // time has already passed the packer's intake
     typedef struct {
         bit [1:0]    seq;
         bit [TW-1:0] t;
         bit [TW-1:0] fire;
         bit          late;
         bit          stop;
+        bit          behind;
     } notice_t;
 
     notice_t         m_notice_q[$];
@@ -501,6 +555,8 @@ module tb;
     bit [31:0]       m_stop_count;
     bit [1:0]        m_stop_seq;
     bit [TW-1:0]     m_stop_event;
+    bit [3:0]        m_stop_epoch;
+    bit [TW-1:0]     m_stop_offset;
     bit [TW-1:0]     m_passed;
     int unsigned     m_triggers_placed;
     int unsigned     m_notices_lost = 0;
@@ -515,11 +571,17 @@ module tb;
         m_stop_sent = 0;
         m_trig_stopped = 0;
         m_passed = '0;
+        m_step_time = '0;
+        m_prev_epoch = '0;
+        m_prev_offset = '0;
     endfunction
 
     function automatic void model_stopped_marker();
         bit [63:0] none[$];
         mk_aux = m_stop_event;
+        mk_aux_epoch = m_stop_epoch;
+        mk_aux_offset = m_stop_offset;
+        mk_late = 0;
         mk_seq = m_stop_seq;
         mk_n = m_stop_count;
         if (m_run && !m_err && !m_trig_stopped) m_stops_placed++;
@@ -536,11 +598,21 @@ module tb;
         bit started;
         started = nt.stop && cfg_mode == 2'd1 && cfg_capture_en && !m_stop_armed;
         mk_aux = nt.fire;
+        if (nt.t >= m_step_time) begin
+            mk_aux_epoch  = m_epoch;
+            mk_aux_offset = m_offset;
+        end else begin
+            mk_aux_epoch  = m_prev_epoch;
+            mk_aux_offset = m_prev_offset;
+        end
+        mk_delay = nt.fire[47:16] - nt.t[47:16];
+        mk_late = nt.behind;
         mk_seq = nt.seq;
         mk_flags = {started, nt.late};
         if (m_run && !m_err && !m_trig_stopped) m_triggers_placed++;
-        model_item(2, nt.t, 0, 0, '0, none);
-        m_passed = nt.t;
+        // a notice behind its place takes the time of the item before it
+        if (!nt.behind) m_passed = nt.t;
+        model_item(2, m_passed, 0, 0, '0, none);
         if (started) begin
             m_closes_at_trigger = m_closes_made;
             m_stop_armed = 1;
@@ -548,6 +620,8 @@ module tb;
             m_stop_count = post_count;
             m_stop_seq = nt.seq;
             m_stop_event = nt.t;
+            m_stop_epoch = mk_aux_epoch;
+            m_stop_offset = mk_aux_offset;
             if (post_count == 0) model_stopped_marker();
         end
     endfunction
@@ -556,7 +630,9 @@ module tb;
     function automatic void model_lane(input int kind, input bit [TW-1:0] mono, input bit late,
                                        input bit [3:0] new_epoch, input bit [TW-1:0] new_offset,
                                        ref bit [63:0] words[$]);
-        while (m_notice_q.size() != 0 && mono >= m_notice_q[0].t) model_trigger_marker(m_notice_q.pop_front());
+        // a notice goes ahead of a record at its time, behind a step at it
+        while (m_notice_q.size() != 0 && (kind == 1 ? mono > m_notice_q[0].t : mono >= m_notice_q[0].t))
+            model_trigger_marker(m_notice_q.pop_front());
         model_item(kind, mono, late, new_epoch, new_offset, words);
         m_passed = mono;
         if (kind == 0 && m_stop_armed && !m_stop_sent) begin
@@ -576,21 +652,33 @@ module tb;
     function automatic void model_error(input int unsigned lines_seen);
         int unsigned     recs;
         int unsigned     octs;
+        int unsigned     own_recs;
+        int unsigned     own_octs;
         longint unsigned first;
         bit              have_first;
         recs = 0;
         octs = 0;
+        own_recs = 0;
+        own_octs = 0;
         have_first = 0;
         foreach (m_done_q[k]) begin
             if (!have_first) first = m_done_q[k].first;
             have_first = 1;
             recs += m_done_q[k].records;
             octs += m_done_q[k].octets;
+            own_recs += m_done_q[k].own_records;
+            own_octs += m_done_q[k].own_octets;
+            m_lost_builder_markers += m_done_q[k].builder_markers;
+            m_lost_own_markers += m_done_q[k].own_markers;
         end
         if (m_buf_recs != 0) begin
             if (!have_first) first = m_buf_first;
-            recs += m_buf_recs;
+            recs += m_buf_weight_recs;
             octs += m_buf_octs;
+            own_recs += m_buf_own_recs;
+            own_octs += m_buf_own_octs;
+            m_lost_builder_markers += m_buf_builder_markers;
+            m_lost_own_markers += m_buf_own_markers;
         end
         $display("INFO DMA error: %0d buffers not done, %0d records and %0d octets lost",
                  m_done_q.size() + (m_buf_recs != 0), recs, octs);
@@ -601,8 +689,8 @@ module tb;
             mk_octets += octs;
             mk_src   = SRC_DMA_ERR;
             mk_epoch = m_epoch;
-            m_cnt_drops += recs;
-            m_cnt_drop_oct += octs;
+            m_cnt_drops += recs - own_recs;
+            m_cnt_drop_oct += octs - own_octs;
         end
         m_done_q.delete();
         exp_closes.delete();
@@ -611,6 +699,11 @@ module tb;
         m_wpos = 0;
         m_buf_recs = 0;
         m_buf_octs = 0;
+        m_buf_own_recs = 0;
+        m_buf_own_octs = 0;
+        m_buf_weight_recs = 0;
+        m_buf_builder_markers = 0;
+        m_buf_own_markers = 0;
         m_err = 1;
         m_run = 0;
     endfunction
@@ -802,10 +895,11 @@ module tb;
         rb_wr[port] = (rb_wr[port] + words) % RB_WORDS;
     endtask
 
-    task automatic send_step(input bit signed [63:0] change_ns);
+    task automatic send_step(input bit signed [63:0] change_ns, input bit [TW-1:0] at = '0);
         bit    [63:0] none[$];
         item_t        it;
         t_mono += {48'd0, 16'($urandom_range(0, 40)), 16'($urandom)};
+        if (at != '0) t_mono = at;
         g_epoch   = g_epoch + 1;
         g_offset  = g_offset + {change_ns, 16'($urandom)};
         it.kind   = `ISL_ITEM_STEP;
@@ -1620,6 +1714,86 @@ module tb;
         flush_and_check("dma error");
     endtask
 
+    // Drop markers in buffers that a DMA error then loses: builder markers,
+    // and a staging marker placed once the DMA writes again, all in buffers
+    // that never complete. Each counts in the DMA error marker as what it
+    // counts, and PK_DROPS adds only what it did not count before.
+    int unsigned kept_lost_seen = 0;
+    always @(posedge clk) if (rst_n && dut.kept_lost) kept_lost_seen++;
+
+    task automatic phase_error_markers();
+        int unsigned builder0;
+        int unsigned own0;
+        int unsigned kept_lost0;
+        cfg_buf_size = 9'd4;
+        m_cap = 512 * 4;
+        wait_drained();
+        builder0  = m_lost_builder_markers;
+        own0      = m_lost_own_markers;
+        hold_done = 1;
+        repeat (40) begin
+            send_record($urandom_range(0, 3), $urandom_range(4, 30));
+            send_builder_marker($urandom_range(0, 3));
+        end
+        wait_drained();
+
+        // staging fills with the DMA stopped
+        dma_freeze  = 1;
+        m_stg_check = 1;
+        m_free_line = free_abs;
+        for (int k = 0; k < 2600; k++) send_record(k % 4, 13 + (k % 5));
+        wait_lane_empty();
+        wait_cycles(200);
+        checks++;
+        if (mk_count == 0) fail("error markers: no staging marker pending");
+
+        // The staging marker goes in once lines are free again. The error
+        // comes as soon as the planner has decided the last item, while the
+        // copier still reads the last builder markers.
+        m_stg_check = 0;
+        dma_freeze  = 0;
+        wait_drained();
+        repeat (20) begin
+            send_record($urandom_range(0, 3), $urandom_range(4, 30));
+            send_builder_marker($urandom_range(0, 3));
+        end
+        repeat (6) send_builder_marker($urandom_range(0, 3));
+        wait_lane_empty();
+        while (dut.u_intake.a_valid_reg || dut.u_intake.b_valid_reg || dut.c_valid) @(posedge clk);
+        checks++;
+        if (mk_count != 0) fail("error markers: staging marker still pending");
+        kept_lost0 = kept_lost_seen;
+
+        model_error(0);
+        dma_error <= 1'b1;
+        dma_running = 1'b0;
+        dma_discard = 1;
+        @(posedge clk);
+        dma_error <= 1'b0;
+        buf_end_q.delete();
+        hold_done = 0;
+        repeat (10) send_record($urandom_range(0, 3), $urandom_range(4, 30));
+        wait_lane_empty();
+        wait_cycles(300);
+        while (free_abs != commit_abs || buf_valid) @(posedge clk);
+        wait_cycles(50);
+        restart_dma();
+        repeat (100) send_record($urandom_range(0, 3), $urandom_range(4, 30));
+        flush_and_check("error markers");
+        $display("INFO error markers: %0d builder and %0d packer drop markers lost",
+                 m_lost_builder_markers - builder0, m_lost_own_markers - own0);
+        checks++;
+        if (m_lost_builder_markers - builder0 < 40) fail("error markers: too few builder markers lost");
+        checks++;
+        if (m_lost_own_markers == own0) fail("error markers: no packer drop marker lost");
+        $display("INFO error markers: %0d builder markers read after the error",
+                 kept_lost_seen - kept_lost0);
+        checks++;
+        if (kept_lost_seen == kept_lost0) fail("error markers: no builder marker read after the error");
+        cfg_buf_size = 9'd1;
+        m_cap = 512;
+    endtask
+
     task automatic phase_random(input int n);
         for (int k = 0; k < n; k++) begin
             int len;
@@ -1681,11 +1855,13 @@ module tb;
         phase_stop_marker_full_buffer();
         phase_dma_error();
         phase_full_then_error();
+        phase_error_markers();
         phase_close_table_full();
         phase_close_held();
         phase_random(3000);
         phase_reset_mid_traffic();
         phase_trigger_markers();
+        phase_trigger_steps();
         phase_triggered_stop();
         phase_triggered_stop_error();
         phase_notice_queue_full();

@@ -11,6 +11,7 @@
         nt.fire = t + {32'd0, 32'(delay_ns), 16'd0};
         nt.late = late;
         nt.stop = stop;
+        nt.behind = 0;
         // the sequencer decides shortly before the lane reaches the time
         while (lane_q.size() > 2) @(posedge clk);
         // A notice that finds eight waiting is lost and counts as a dropped
@@ -35,6 +36,36 @@
         #0.1;
         trig_valid = 1'b0;
     endtask
+    // A notice that arrives after a lane item at or after its event time has
+    // left the intake. The lane and the notice queue must be empty, so the
+    // packer places it at once, as the model does.
+    task automatic send_late_trigger(input int seq, input bit [TW-1:0] t, input int delay_ns);
+        notice_t nt;
+        wait_lane_empty();
+        wait_cycles(8);
+        checks++;
+        if (m_notice_q.size() != 0) fail("late notice: model queue not empty");
+        nt.seq    = 2'(seq);
+        nt.t      = t;
+        nt.fire   = t + {32'd0, 32'(delay_ns), 16'd0};
+        nt.late   = 0;
+        nt.stop   = 0;
+        nt.behind = 1;
+        model_trigger_marker(nt);
+        @(posedge clk);
+        #0.1;
+        trig_valid      = 1'b1;
+        trig_seq        = nt.seq;
+        trig_event_time = nt.t;
+        trig_fire_time  = nt.fire;
+        trig_late       = nt.late;
+        trig_stop       = nt.stop;
+        @(posedge clk);
+        #0.1;
+        trig_valid = 1'b0;
+        wait_cycles(8);
+    endtask
+
     // A trigger time a little after the lane's last record time, and never
     // below an earlier notice's, as the sequencers deliver them
     bit [TW-1:0] last_trig_t = '0;
@@ -88,6 +119,68 @@
         checks++;
         if (m_triggers_placed - placed0 < 40) fail("trigger markers: too few markers placed");
         $display("INFO trigger markers placed: %0d", m_triggers_placed - placed0);
+    endtask
+
+    // Steps next to trigger times. A step at the event time goes ahead of
+    // the TRIGGER marker. A notice placed behind a step that passed after its
+    // event gives its times in the epoch before that step, and a step inside
+    // the post-trigger count leaves the STOPPED marker's event time in the
+    // epoch of the trigger.
+    task automatic phase_trigger_steps();
+        int unsigned behind_old;
+        bit [TW-1:0] t;
+        bit [TW-1:0] before_step;
+        cfg_buf_size = 9'd1;
+        m_cap = 512;
+        cfg_mode = 2'd0;
+        behind_old = 0;
+        wait_drained();
+        for (int k = 0; k < 12; k++) begin
+            bit signed [63:0] change;
+            change = k[0] ? 64'sd700 : -64'sd2500;
+            repeat ($urandom_range(1, 6)) send_record($urandom_range(0, 3), $urandom_range(4, 20));
+
+            // step exactly at the event time
+            t = trigger_time(30);
+            send_trigger(k % 4, t, 100 + k, 0, 0);
+            send_step(change, t);
+            repeat ($urandom_range(1, 4)) send_record($urandom_range(0, 3), $urandom_range(4, 20));
+
+            // behind a step that passed after the event
+            before_step = t_mono + {64'd3, 16'd0};
+            t_mono = before_step + {64'd2, 16'd0};
+            send_step(-change);
+            send_late_trigger(k % 4, before_step, 200);
+            behind_old++;
+
+            // behind a record of the current epoch
+            send_record($urandom_range(0, 3), $urandom_range(4, 20));
+            send_late_trigger((k + 1) % 4, t_mono - {64'd1, 16'd0}, 90);
+            last_trig_t = t_mono;
+        end
+
+        // a step inside the post-trigger count
+        cfg_mode = 2'd1;
+        post_count = 5;
+        wait_drained();
+        send_trigger(2, trigger_time(10), 100, 0, 1);
+        repeat (2) send_record($urandom_range(0, 3), $urandom_range(4, 9));
+        send_step(64'sd1_000_000);
+        repeat (8) send_record($urandom_range(0, 3), $urandom_range(4, 9));
+        wait_drained();
+        checks++;
+        if (!m_trig_stopped) fail("trigger steps: model did not stop");
+        checks++;
+        if (m_stop_epoch == m_epoch) fail("trigger steps: no step inside the post-trigger count");
+        cfg_capture_en = 1'b0;
+        model_enable_cycle();
+        wait_drained();
+        cfg_capture_en = 1'b1;
+        model_resume();
+        cfg_mode = 2'd0;
+        repeat (10) send_record($urandom_range(0, 3), $urandom_range(4, 20));
+        flush_and_check("trigger steps");
+        $display("INFO notices placed behind a step: %0d", behind_old);
     endtask
 
     // The post-trigger count ends at every offset around a buffer boundary
