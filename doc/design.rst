@@ -340,6 +340,19 @@ any dropped record of four words is still being read (at most six), no marker
 is placed, so the counts of a dropped builder marker always join the marker that
 counted it. A record waiting for a marker therefore waits too.
 
+The ledger (``isl_pk_ledger``) keeps, for the open buffer and for each of the 64
+closed buffers not yet done, what a DMA error would count: every record as one
+record of its octets, every drop marker as the records and octets it counts,
+and apart from these the counts of the packer's own markers. The planner gives
+each copied record of four words a tag, the ledger index that its buffer's
+close will take, and the copier reports what such a record counts once it has
+read it, when it is a builder's drop marker. A report for a buffer already
+closed adds to that buffer's entry and to the running sums, and a report that
+arrives after an error response joins the DMA error marker instead. The DMA
+reports a buffer done only after the copier has passed its close, so no report
+meets the pop of its own entry. The packer leaves the error state only after
+the last report has arrived.
+
 4.9 DMA status
 --------------
 

@@ -219,15 +219,15 @@ The following table lists the findings of the third review.
    * - R3-13
      - The TRIGGER record's fire time uses the event's epoch
      - minor
-     - Not changed. The specification states that a step between event and firing offsets word 2
-     - None
+     - The event and fire times are given in the event epoch, which word 3 of the TRIGGER record and word 2 of the STOPPED record name, while EPOCH and the record time keep the ring's order (a late notice takes the time of the item before it). The specification gives the walk over the time-step markers that yields the PTP time of the firing for forward and backward steps
+     - ``unit/capture_packer`` (a step at the event time, notices placed behind a step, a step inside the post-trigger count), ``trig/step``
    * - R3-14
      - Eight inconsistencies between documents
      - minor
      - Corrected in the specifications
      - Document review
 
-The following table lists three places where the specification let a frame or
+The following table lists four places where the specification let a frame or
 a count disappear. The top-level testbench worked around them until they were
 closed in the specification and the RTL.
 
@@ -249,12 +249,17 @@ closed in the specification and the RTL.
      - A builder drop marker dropped in staging counts as one record, which hides the records and octets it counts
      - serious
      - The copier reads every dropped record of marker length, and a builder's marker counts as its own word 2 in the packer marker and the drop counters
-     - ``unit/capture_packer`` (builder markers dropped for staging space, while stopped and after a DMA error), ``top/dropmix`` (builder markers of four ports dropped in full staging, PK_DROPS and PK_DROP_OCTETS). A builder marker placed and then lost to an AXI error still counts as one record, as the specification states
+     - ``unit/capture_packer`` (builder markers dropped for staging space, while stopped and after a DMA error), ``top/dropmix`` (builder markers of four ports dropped in full staging, PK_DROPS and PK_DROP_OCTETS)
    * - X-3
      - After a receive clock stops inside an mPacket, the next frame can be refused by the same-word rule with no sequence number and no count
      - serious
      - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number
      - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data), ``top/clockloss`` (three cuts, the next ``/S/`` on the cut frame's lane, above it and below it)
+   * - X-4
+     - A drop marker placed in staging and then lost to an AXI error response counts as one record of 32 octets in the DMA error marker, which hides the records it counts
+     - serious
+     - The copier reports what every placed builder marker counts with the tag of its host buffer, and the packer keeps, for each buffer not yet done, what an error would count, with drop markers of every source weighted by their word 2. PK_DROPS adds the packer's own lost markers nothing, since their records are already in it
+     - ``unit/capture_packer`` (builder markers and a staging marker in buffers lost to an error, with PK_DROPS and PK_DROP_OCTETS checked), ``top/axierr``
 
 The following table lists the findings of the review of the changed FRER and
 event-lane plan. A test marked as not written is planned with the RTL of that

@@ -1288,8 +1288,9 @@ set even when the next record would not have fitted either.
 ---------------------------------
 
 The packer writes PAD records, staging drop markers, stop and DMA error drop
-markers, and time-step markers. Word 0 follows 6.1 with PORT 0, LATE 0,
-UNLOCKED 0 and CAPLEN 0. Every marker is 32 octets long.
+markers, time-step markers, and the TRIGGER and STOPPED records of section
+19.6. Word 0 follows 6.1 with PORT 0, LATE 0, UNLOCKED 0 and CAPLEN 0, except
+where section 19.6 gives PORT and LATE. Every marker is 32 octets long.
 
 The following table gives the PAD record.
 
@@ -1328,9 +1329,6 @@ Word    Bits     Content
                  (bits 79:16 of the 80-bit difference)
 3       63:0     0
 ======  =======  ============================================================
-
-TRIGGER (4) and STOPPED (5) records are not written in this release, because
-the trigger sequencers are not built.
 
 8.4 Staging, closes and drops
 -----------------------------
@@ -1410,8 +1408,9 @@ keeps counting them, so a run of drops makes one marker.
 With CLOSE_TIMEOUT above 0, and while staging admits the marker and closes can
 be made, a staging drop marker reaches the DMA in a buffer close at most
 CLOSE_TIMEOUT + 1,500 core cycles after the decision that dropped its first
-record. With CLOSE_TIMEOUT 0 it is placed by the same rules, and its buffer is
-closed only as 8.2 gives.
+record, which is CLOSE_TIMEOUT x 2.56 ns + 3.84 us at the nominal clock. With
+CLOSE_TIMEOUT 0 it is placed by the same rules, but its buffer is closed only
+when it is full or the next record does not fit (8.2), so no bound applies.
 
 8.5 Time steps
 --------------
@@ -1446,11 +1445,30 @@ of the open buffer, as dropped with SOURCE 2. It stops committing lines, takes
 no more records into staging, and drops every arriving record into the same
 marker. Once the DMA has freed every committed line, staging restarts at the
 first line after them with no buffer open. When capture runs again, the marker
-is written as the first record of the new buffer. A builder drop marker that
-was placed in staging and is lost to the error counts as one record of 32
-octets, because only its buffer's totals are kept. A merged marker carries
+is written as the first record of the new buffer. A merged marker carries
 SOURCE 2 if any of its records was lost to an error, else 3 if any was dropped
 while stopped, else 1.
+
+A drop marker that is lost to the error counts in this marker as the records
+and octets of its own word 2, whatever its source, so the records it stood for
+are never hidden. This holds for a record builder's marker that was copied to
+staging and for a marker that the packer wrote itself. Every other lost record
+counts as one record of its LEN. PK_DROPS and PK_DROP_OCTETS add the same
+amounts, except for the packer's own markers (SOURCE 1 to 3), which add
+nothing there because the records they count were added when they were
+dropped. The following table gives an example of one lost buffer, with the
+records and octets that each of its records adds.
+
+=======================================  ====  ==============  ===============
+Lost record                              LEN   Error marker    PK_DROPS and
+                                               adds            PK_DROP_OCTETS
+                                                               add
+=======================================  ====  ==============  ===============
+FRAME record                             104   1, 104          1, 104
+builder marker (60 records, 9,000 oct)   32    60, 9,000       60, 9,000
+staging marker (40 records, 4,160 oct)   32    40, 4,160       0, 0
+TRIGGER record                           32    1, 32           1, 32
+=======================================  ====  ==============  ===============
 
 8.7 Modes
 ---------
@@ -1462,8 +1480,8 @@ The following table gives the capture modes (CAPTURE_CTRL bits 5:4, section
 MODE   Name                Behaviour in this release
 =====  ==================  ==============================================
 0      continuous ring     as described in this section
-1      triggered stop      as continuous, because the trigger sequencers
-                           are not built
+1      triggered stop      as continuous until a stop trigger, then the
+                           post-trigger count and the stop of 19.6.3
 2      filtered            as continuous, the record builders filter
 3      reserved            as continuous
 =====  ==================  ==============================================
@@ -1480,18 +1498,18 @@ Counter            Counts
 PK_RECORDS         records placed in staging, copied and markers, PAD excluded,
                    including those later lost to a DMA error
 PK_DROPS           records dropped (8.4, 8.6), DMA error losses and lost
-                   trigger notices (8.11) included, a dropped builder drop
-                   marker counted as the records it counts (8.4)
-PK_DROP_OCTETS     LEN of the dropped records, a dropped builder drop marker
-                   counted as the octets it counts, 32 for each lost trigger
-                   notice
+                   trigger notices (8.11) included, a dropped or lost builder
+                   drop marker counted as the records it counts (8.4, 8.6),
+                   a lost marker of the packer not counted again (8.6)
+PK_DROP_OCTETS     LEN of the same records, a builder drop marker counted as
+                   the octets it counts, 32 for each lost trigger notice
 PK_MARKERS         drop, time-step, TRIGGER and STOPPED markers placed
 =================  ============================================================
 
 Every record dropped under 8.4 or 8.6 is also counted in a drop marker. A lost
-trigger notice is counted in PK_DROPS and PK_DROP_OCTETS only, so PK_DROPS
-exceeds the sum of the drop markers' record counts by the number of notices
-lost.
+trigger notice is counted in PK_DROPS and PK_DROP_OCTETS only. PK_DROPS
+therefore equals the sum of the record counts of the packer's drop markers
+(SOURCE 1 to 3) that reach the ring, plus the notices lost.
 
 8.9 Order where events meet
 ---------------------------
@@ -4257,32 +4275,62 @@ Offset   Name         Type   Reset        Description
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Every notice places one TRIGGER record (TYPE 4, 32 octets) in the ring. The
-record is placed in lane order ahead of the first lane item (record or time-step
-marker) whose monotonic time is at or after the event time, so every record
-below that time precedes it and every record at or above it follows. The
-record is admitted, waits and is dropped like a copied record of 4 words
-(section 8.4), and PK_MARKERS counts it when placed.
+record is placed in lane order ahead of the first record whose monotonic time
+is at or after the event time and ahead of the first time-step marker whose
+instant is after it. Every record below the event time and every time-step
+marker at or below it therefore precede the TRIGGER record, and every record
+at or above the event time follows it. The record is admitted, waits and is
+dropped like a copied record of 4 words (section 8.4), and PK_MARKERS counts
+it when placed.
 
-The following table gives its words. PORT holds the sequencer and EPOCH the
-epoch in force at its place in lane order. The fraction of the fire time equals
-that of the event time, because DELAY is in whole ns. Both times are converted
-to linear time with the offset of that epoch. The sequencer fires on monotonic
-time, so when a step falls between the event and the firing, the linear time
-of the firing differs from word 2 by the step's offset.
+EPOCH and the record time (FRAC and word 1) keep the order of the ring. EPOCH
+is the epoch in force at the record's place in lane order, and the record
+time is the event time converted with the offset of EPOCH. The event and fire
+times in words 2 and 3 are converted with the offset of the event epoch, which
+is the epoch that a record of the event's own monotonic time carries, and
+which word 3 gives. The event epoch equals EPOCH in every record that is not
+LATE. The following table gives the words of the record.
 
 ======  =======  ============================================================
 Word    Bits     Content
 ======  =======  ============================================================
 0       21:20    PORT: sequencer
-0       26       LATE: a lane item at or after the event time had already
-                 passed when the notice arrived (19.6.4)
-0       63:48    FRAC of the event time
-1       63:0     event time, linear ns
-2       63:0     fire time, linear ns
+0       26       LATE: the notice was placed behind its place (19.6.4)
+0       63:48    FRAC of the record time
+1       63:0     record time, linear ns in EPOCH
+2       63:0     fire time ``F``, linear ns in the event epoch
 3       0        the firing was late (19.2.5)
 3       1        this record started a triggered stop (19.6.3)
-3       63:2     0
+3       7:4      event epoch
+3       31:16    FRAC of the event time and of ``F``
+3       63:32    DELAY, ``F`` minus the event time in ns
 ======  =======  ============================================================
+
+Other bits are 0. The event time in linear ns of the event epoch is word 2
+minus bits 63:32 of word 3. The fraction of ``F`` equals that of the event
+time, because DELAY is in whole ns.
+
+``trig_out`` asserts at the monotonic time ``F`` (19.2.4), and the PTP time of
+the firing is ``F`` plus the offset in force at ``F``. A step between the event
+and the firing changes that offset after the record was written, so software
+finds it from the time-step markers (8.3) of the epochs after the event
+epoch, in ring order. Starting with ``f`` = word 2 and its fraction, for each
+such marker with instant ``s`` (its word 1) and offset change ``D`` (its word
+2), ``f`` becomes ``f + D`` when ``f + D >= s``, and the walk stops at the first
+marker for which this does not hold. The final ``f`` is the linear time of the
+firing. For a record that is not LATE these markers follow it in the ring. The
+following table gives an example with an event at 1,000 ns, DELAY 100 and a
+step 50 ns after the event, all in the event epoch.
+
+============  =================  ===============  ======================
+Step ``D``    Marker ``s``       ``f + D``        Linear time of firing
+============  =================  ===============  ======================
++500 ns       1,550              1,600            1,600 ns
+-500 ns       550                600              600 ns
+============  =================  ===============  ======================
+
+A step at 1,150 ns instead lies after ``F``, so ``f + D`` stays below ``s`` and the
+firing is at 1,100 ns.
 
 19.6.2 Notice latency
 ~~~~~~~~~~~~~~~~~~~~~
@@ -4315,28 +4363,37 @@ is set again a new stop trigger starts a new count. In the other modes TRIGGER
 records are placed and capture goes on. The host ring keeps the history before the trigger when the DMA runs with
 OVERWRITE set.
 
-The following table gives the STOPPED record (TYPE 5, 32 octets). Its time is
-that of the last record counted, or the TRIGGER record's time when POST_COUNT
-is 0.
+The following table gives the STOPPED record (TYPE 5, 32 octets). Its record
+time is that of the last record counted, or the TRIGGER record's time when
+POST_COUNT is 0, converted with the offset of EPOCH. Word 3 keeps the epoch of
+the stopping TRIGGER record's event, given in word 2, because a step can fall
+inside the post-trigger count.
 
 ======  =======  ============================================================
 Word    Bits     Content
 ======  =======  ============================================================
 0       21:20    PORT: sequencer of the stopping trigger
 0       63:48    FRAC of the record time
-1       63:0     record time, linear ns
+1       63:0     record time, linear ns in EPOCH
 2       31:0     POST_COUNT in force at the trigger
-3       63:0     event time of the stopping trigger, linear ns
+2       35:32    event epoch of the stopping trigger (19.6.1)
+3       63:0     event time of the stopping trigger, linear ns in the epoch
+                 of word 2 bits 35:32
 ======  =======  ============================================================
+
+Other bits are 0.
 
 19.6.4 Late notices
 ~~~~~~~~~~~~~~~~~~~
 
-A notice whose place in lane order has already passed (a lane item at or after
-its event time left the packer's intake stage before the notice arrived) is
-placed at once with word 0 LATE set. Its time then lies below that of the record
-before it. This cannot happen while the record lane's ``D_rec`` exceeds the
-event lane latency plus the notice latency of 7.2.
+A notice whose place in lane order has already passed (a record at or after
+its event time, or a time-step marker after it, left the packer's intake
+stage before the notice arrived) is placed at once with word 0 LATE set. Its
+record time is raised to the time of the item that the packer handled just
+before it, as for a late lane item (7.5), so the ring stays in order. Its
+event epoch is EPOCH, or the epoch before EPOCH when the event lies before
+the last time-step marker. This cannot happen while the record lane's
+``D_rec`` exceeds the event lane latency plus the notice latency of 7.2.
 
 20 FRER Analyzer
 ================

@@ -500,7 +500,10 @@ capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER
                       STOPPED records, triggered stop, notice queue, staging markers
                       with no record after them within the stated bound, a timer
                       close held back by a full close table, dropped builder drop
-                      markers counted by their content
+                      markers counted by their content, builder and staging
+                      markers lost to a DMA error (some read after it), steps at
+                      and before trigger times, notices placed behind a step, a
+                      step inside the post-trigger count
 dma                   descriptors, bursts, completions, errors, throughput
 regs                  every register, apply, unit windows, first cycle after reset
 hdr_parser            every header form from scapy cases, comparators at every
@@ -712,7 +715,8 @@ not the data read back. Every word returned from a record buffer is one free
 word with bits 27:20 clear and bits 15:0 not all zero, so that a dropped
 builder marker read back counts from 1 to 2^18 records, and times carry eight
 free bits at a grain of 1 ns. The DMA error input is held low. An error turns
-records already in staging into counted ones, which the unit test checks.
+records already in staging into counted ones, drop markers by what they count,
+which the unit test checks.
 
 The harness reads the planner's action and its operation to the copier by
 hierarchical reference, which the SystemVerilog reader of the proof tool
