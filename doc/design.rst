@@ -351,7 +351,9 @@ closed adds to that buffer's entry and to the running sums, and a report that
 arrives after an error response joins the DMA error marker instead. The DMA
 reports a buffer done only after the copier has passed its close, so no report
 meets the pop of its own entry. The packer leaves the error state only after
-the last report has arrived. The ledger's three arrays (weighted counts, the
+the last report has arrived, and after the copier has carried out every
+operation that writes staging. It does not wait for the dropped records queued
+behind them, because under steady drops that queue may never run empty. The ledger's three arrays (weighted counts, the
 packer's own counts and first times) hold 64 entries of 64 bits each, which
 is at the wrappers' 4,096-bit limit, and the weighted array is read and
 written at two places a cycle, so they stay as flops.

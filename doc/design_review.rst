@@ -227,8 +227,8 @@ The following table lists the findings of the third review.
      - Corrected in the specifications
      - Document review
 
-The following table lists four places where the specification let a frame or
-a count disappear. The top-level testbench worked around them until they were
+The following table lists five places where the specification or the design
+let a frame or a count disappear. The top-level testbench worked around them until they were
 closed in the specification and the RTL.
 
 .. list-table::
@@ -260,6 +260,11 @@ closed in the specification and the RTL.
      - serious
      - The copier reports what every placed builder marker counts with the tag of its host buffer, and the packer keeps, for each buffer not yet done, what an error would count, with drop markers of every source weighted by their word 2. PK_DROPS adds the packer's own lost markers nothing, since their records are already in it
      - ``unit/capture_packer`` (builder markers and a staging marker in buffers lost to an error, with PK_DROPS and PK_DROP_OCTETS checked), ``top/axierr``
+   * - X-5
+     - After an AXI error response, the packer waits for its copier's queue to run empty before it restarts staging. Dropped records of four words keep the queue busy while the lane delivers them, so under a storm of line events capture stays stopped and no DMA error marker is written until the lane falls silent
+     - serious
+     - The restart waits only for the copier's operations that write staging, which end a bounded time after the error, and not for the dropped records queued behind them
+     - ``unit/capture_packer`` (error with a busy lane of dropped four-word records and slow record buffer reads, the error state left within 200 cycles)
 
 The following table lists the findings of the review of the changed FRER and
 event-lane plan. A test marked as not written is planned with the RTL of that

@@ -1443,8 +1443,10 @@ An AXI error response (section 9) stops the DMA. The packer then counts every
 record of every buffer whose completion has not been written, and every record
 of the open buffer, as dropped with SOURCE 2. It stops committing lines, takes
 no more records into staging, and drops every arriving record into the same
-marker. Once the DMA has freed every committed line, staging restarts at the
-first line after them with no buffer open. When capture runs again, the marker
+marker. Once the DMA has freed every committed line and the records placed
+before the error have been copied, staging restarts at the first line after
+them with no buffer open. Records that keep arriving and are dropped do not
+delay the restart. When capture runs again, the marker
 is written as the first record of the new buffer. A merged marker carries
 SOURCE 2 if any of its records was lost to an error, else 3 if any was dropped
 while stopped, else 1.

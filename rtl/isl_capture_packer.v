@@ -197,7 +197,7 @@ module isl_capture_packer (
   reg [CW-1:0] cnt_markers_reg;
 
   wire op_ready;
-  wire copier_idle;
+  wire copier_write_idle;
   wire report_done;
   wire report_valid;
   wire report_kept;
@@ -482,7 +482,7 @@ module isl_capture_packer (
   );
 
   assign err_start = dma_error && !err_reg;
-  wire recovered = err_reg && copier_idle && !close_pending && (stg_free_ptr == commit_ptr) &&
+  wire recovered = err_reg && copier_write_idle && !close_pending && (stg_free_ptr == commit_ptr) &&
       (kept_count_reg == 3'd0);
 
   // =========================================================================
@@ -715,7 +715,7 @@ module isl_capture_packer (
       .s_op_data      (op_data),
       .close_discard  (err_reg),
       .restart        (recovered),
-      .idle           (copier_idle),
+      .write_idle     (copier_write_idle),
       .m_rd_valid     (m_rd_valid),
       .m_rd_ready     (m_rd_ready),
       .m_rd_addr      (m_rd_addr),

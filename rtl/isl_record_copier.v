@@ -14,7 +14,7 @@ module isl_record_copier (
     input  wire [               `ISL_PKOP_W-1:0] s_op_data,
     input  wire                                  close_discard,
     input  wire                                  restart,
-    output wire                                  idle,
+    output wire                                  write_idle,
     // record buffer reads
     output wire [                `ISL_PORTS-1:0] m_rd_valid,
     input  wire [                `ISL_PORTS-1:0] m_rd_ready,
@@ -93,7 +93,14 @@ module isl_record_copier (
   wire rq_pop;
 
   assign s_op_ready = rst_n && !op_full && !rq_full;
-  assign idle       = op_empty;
+
+  // A restart of staging waits only for the operations that write it. The
+  // dropped records queued behind them only free record buffer space, and
+  // under steady drops the queue may never run empty.
+  reg [QAW:0] writes_reg;
+  wire in_writes = (in_kind != `ISL_PKOP_DROP);
+
+  assign write_idle = (writes_reg == {(QAW + 1) {1'b0}});
 
   always @(posedge clk) begin
     if (op_push) begin
@@ -416,6 +423,7 @@ module isl_record_copier (
     if (!rst_n) begin
       op_wr_reg <= {(QAW + 1) {1'b0}};
       op_rd_reg <= {(QAW + 1) {1'b0}};
+      writes_reg <= {(QAW + 1) {1'b0}};
       rq_wr_reg <= {(QAW + 1) {1'b0}};
       rq_rd_reg <= {(QAW + 1) {1'b0}};
       done_reg  <= {LENW{1'b0}};
@@ -423,9 +431,11 @@ module isl_record_copier (
     end else begin
       op_wr_reg <= op_wr_reg + {{QAW{1'b0}}, op_push};
       op_rd_reg <= op_rd_reg + {{QAW{1'b0}}, op_pop};
+      writes_reg <= writes_reg + {{QAW{1'b0}}, op_push && in_writes}
+                    - {{QAW{1'b0}}, op_pop && (op_kind != `ISL_PKOP_DROP)};
       rq_wr_reg <= rq_wr_reg + {{QAW{1'b0}}, rq_push};
       rq_rd_reg <= rq_rd_reg + {{QAW{1'b0}}, rq_pop};
-      wp_reg    <= wp_next;
+      wp_reg <= wp_next;
       if (op_done) begin
         done_reg <= {LENW{1'b0}};
       end else if (step && op_probe) begin

@@ -262,6 +262,12 @@ module isl_capture_packer_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         u_ledger.kept_closed |-> !u_ledger.empty
         && 7'(u_ledger.s_kept_tag - u_ledger.rd_reg) < 7'(u_ledger.wr_reg - u_ledger.rd_reg));
+    a_copier_writes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_copier.writes_reg <= 3'(u_copier.op_wr_reg - u_copier.op_rd_reg));
+    a_recover_after_writes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        isl_capture_packer.recovered |-> u_copier.writes_reg == 3'd0);
     a_recover_after_reports :
     assert property (@(posedge clk) disable iff (!rst_n)
         isl_capture_packer.recovered |-> isl_capture_packer.kept_count_reg == 3'd0);

@@ -1794,11 +1794,14 @@ module tb;
         m_cap = 512;
     endtask
 
-    // Records of four words keep arriving after a DMA error, each dropped and
-    // read back as a possible builder marker, with slow record buffer reads.
-    // The packer must leave the error state once the DMA has freed staging,
-    // not only once the lane falls silent.
-    longint unsigned err_freed_at;
+    // Records of four words keep arriving across a DMA error, each dropped
+    // and read back as a possible builder marker, with slow record buffer
+    // reads, so the copier always has a dropped record queued. Capture is
+    // stopped first, so the drops are the same in the model, and the error
+    // loses buffers not yet done, so the marker has source 2 either way. The
+    // packer must leave the error state once staging is free, not once the
+    // lane is silent.
+    longint unsigned err_at;
     longint unsigned err_left_at;
 
     task automatic phase_error_busy_lane();
@@ -1808,46 +1811,55 @@ module tb;
         cfg_buf_size = 9'd1;
         m_cap = 512;
         wait_drained();
+        hold_done = 1;
         repeat (50) send_record($urandom_range(0, 3), $urandom_range(4, 30));
+        wait_drained();
+        cfg_capture_en = 1'b0;
+        model_stop();
         wait_drained();
         saved_pct = rb_ready_pct;
         saved_lat = rb_extra_lat;
-        rb_ready_pct = 30;
+        rb_ready_pct = 10;
         rb_extra_lat = 12;
-        model_error(0);
-        dma_error <= 1'b1;
-        dma_running = 1'b0;
-        dma_discard = 1;
-        @(posedge clk);
-        dma_error <= 1'b0;
-        buf_end_q.delete();
-        err_freed_at = 0;
-        err_left_at  = 0;
-        stream_done  = 0;
+        err_at = 0;
+        err_left_at = 0;
+        stream_done = 0;
         fork
             begin
-                for (int k = 0; k < 3000; k++) send_record(k % 4, 4);
+                for (int k = 0; k < 2000; k++) send_record(k % 4, 4);
                 wait_lane_empty();
                 stream_done = 1;
             end
             begin
+                wait_cycles(400);
+                model_error(0);
+                dma_error <= 1'b1;
+                dma_running = 1'b0;
+                dma_discard = 1;
+                @(posedge clk);
+                dma_error <= 1'b0;
+                buf_end_q.delete();
+                hold_done = 0;
+                err_at = cycle;
                 while (!stream_done) begin
                     @(posedge clk);
-                    if (err_freed_at == 0 && free_abs == commit_abs && !buf_valid) err_freed_at = cycle;
-                    if (err_left_at == 0 && dut.err_reg == 1'b0) err_left_at = cycle;
+                    if (err_left_at == 0 && !dut.err_reg) err_left_at = cycle;
                 end
             end
         join
-        $display("MEASURE error with a busy lane: staging freed at %0d, error state left at %0d, lane silent at %0d",
-                 err_freed_at, err_left_at, cycle);
+        $display("MEASURE error with a busy lane: error at %0d, error state left at %0d, lane silent at %0d",
+                 err_at, err_left_at, cycle);
         checks++;
-        if (err_left_at == 0 || err_left_at > err_freed_at + 200)
+        if (cycle < err_at + 1000) fail("error with a busy lane: the lane fell silent before the error");
+        checks++;
+        if (err_left_at == 0 || err_left_at > err_at + 200)
             fail("error with a busy lane: the packer stayed in the error state while records kept arriving");
         rb_ready_pct = saved_pct;
         rb_extra_lat = saved_lat;
         wait_cycles(300);
         while (free_abs != commit_abs || buf_valid) @(posedge clk);
         wait_cycles(50);
+        cfg_capture_en = 1'b1;
         restart_dma();
         repeat (100) send_record($urandom_range(0, 3), $urandom_range(4, 30));
         flush_and_check("error with a busy lane");
