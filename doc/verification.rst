@@ -503,7 +503,8 @@ capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER
                       markers counted by their content, builder and staging
                       markers lost to a DMA error (some read after it), steps at
                       and before trigger times, notices placed behind a step, a
-                      step inside the post-trigger count
+                      step inside the post-trigger count, the restart after an
+                      error while dropped records keep arriving
 dma                   descriptors, bursts, completions, errors, throughput
 regs                  every register, apply, unit windows, first cycle after reset
 hdr_parser            every header form from scapy cases, comparators at every
