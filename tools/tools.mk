@@ -19,8 +19,9 @@ ELAB_CHECK  = mkdir -p $(BUILD)/elab && gatesyn lint --top $(TOP) --rules chip -
 
 SYNTH_RUN   = tools/synth.sh $(BUILD)/synth $(TOP) $(RTL_F) syn/$(TOP).sdc
 
-# One module alone, clocked by its port clk (argument: module)
-SYNTH_UNIT_RUN = tools/synth.sh $(BUILD)/synth-unit/$(1) $(1) $(RTL_F) syn/isl_unit.sdc
+# One module alone, clocked by its port clk, under the SDC's unit branch
+# (argument: module)
+SYNTH_UNIT_RUN = tools/synth.sh $(BUILD)/synth-unit/$(1) $(1) $(RTL_F) syn/$(TOP).sdc
 
 # Layout: unit netlist and reference, the router for the stock flow, and the
 # equivalence of the routed netlist
