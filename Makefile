@@ -102,7 +102,7 @@ elab:
 synth:
 	$(SYNTH_RUN)
 
-# One unit alone, with half of the period on each side of its ports
+# One unit alone, under the unit branch of the SDC
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=<module>"; exit 1; }
 	$(call SYNTH_UNIT_RUN,$(UNIT))

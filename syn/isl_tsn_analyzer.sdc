@@ -4,21 +4,63 @@
 
 set period 2560
 
-# A unit taken alone for layout has a single clock port (clk). Its other
-# ports get the delays of the block's own pins, because a port that passes
-# straight through a unit cannot meet half of the period on each side.
+# A unit taken alone, for synthesis or layout, has a single clock port (clk).
 if {[llength [get_ports -quiet core_clk]] == 0} {
 
     # -------------------------------------------------------------------------
     # Unit alone
     # -------------------------------------------------------------------------
-    create_clock -name clk -period $period [get_ports clk]
-    set_clock_uncertainty 50 [get_clocks clk]
+    # Delay of the clock tree from clk to the flops. The first layout of the
+    # capture packer, a large unit with macros, measured 337 to 624 ps, and
+    # smaller units have shallower trees, so the low end of that range is used.
+    set tree_latency 350
 
-    set_input_delay  -max 800  -clock clk [all_inputs -no_clocks]
-    set_input_delay  -min 100  -clock clk [all_inputs -no_clocks]
-    set_output_delay -max 800  -clock clk [all_outputs]
-    set_output_delay -min -100 -clock clk [all_outputs]
+    # Inputs from a flop of a neighbouring unit: its clock-to-output at the
+    # slow corner (up to 130 ps into a border wire) and 170 ps of wire and
+    # repeaters across the border. At the fast corner the same flop is taken
+    # with 20 ps and no wire.
+    set border_input_max  300
+    set border_input_min  20
+
+    # Outputs to a flop of a neighbouring unit: the same 170 ps of wire and
+    # that flop's setup time at the slow corner (up to 80 ps). Its hold time
+    # at the fast corner is under 10 ps.
+    set border_output_max 250
+    set border_output_min 10
+
+    create_clock -name clk -period $period [get_ports clk]
+
+    # Neighbouring flops sit on the same tree as the unit's own, so border
+    # ports are timed against a virtual clock that arrives with the tree's
+    # delay. The virtual clock takes it as source latency, because a network
+    # latency on a virtual clock is dropped once the tree is built. The real
+    # clock takes it as network latency, which the built tree replaces.
+    create_clock -name unit_border -period $period
+    set_clock_latency $tree_latency [get_clocks clk]
+    set_clock_latency -source $tree_latency [get_clocks unit_border]
+    set_clock_uncertainty 50 [all_clocks]
+
+    set border_inputs [all_inputs -no_clocks]
+    set border_outputs [all_outputs]
+    set_input_delay  -max $border_input_max  -clock unit_border $border_inputs
+    set_input_delay  -min $border_input_min  -clock unit_border $border_inputs
+    set_output_delay -max $border_output_max -clock unit_border $border_outputs
+    set_output_delay -min $border_output_min -clock unit_border $border_outputs
+
+    # Ports that are pins of the block keep the block's delays, counted from
+    # the clock at the pin as in the branch below.
+    set pin_inputs [get_ports -quiet {rx_data* rx_ctrl* m_axi_awready m_axi_wready
+        m_axi_b* s_axil_aw* s_axil_w* s_axil_bready s_axil_ar* s_axil_rready}]
+    set pin_outputs [get_ports -quiet {m_axi_aw* m_axi_w* m_axi_bready s_axil_awready
+        s_axil_wready s_axil_b* s_axil_arready s_axil_r* pps_out trig_out* irq}]
+    if {[llength $pin_inputs] > 0} {
+        set_input_delay -max 800 -clock clk -network_latency_included $pin_inputs
+        set_input_delay -min 100 -clock clk -network_latency_included $pin_inputs
+    }
+    if {[llength $pin_outputs] > 0} {
+        set_output_delay -max 800  -clock clk -network_latency_included $pin_outputs
+        set_output_delay -min -100 -clock clk -network_latency_included $pin_outputs
+    }
 
     # The pulse-per-second and trigger inputs come from pins and enter
     # through two-flop synchronizers, so they have no timed path.
@@ -26,6 +68,9 @@ if {[llength [get_ports -quiet core_clk]] == 0} {
     if {[llength $async_inputs] > 0} {
         set_false_path -from $async_inputs
     }
+
+    # A combinational path through two units is not timed here. The whole
+    # design's synthesis, under the branch below, times it.
 
 } else {
 
