@@ -1183,9 +1183,28 @@ netlist equal to the unit's RTL, and then judges the flow's reports. A unit
 passes only with every net routed, no routing violation, no antenna net, and
 no negative setup or hold slack at either corner (WC and BC). A missing
 report, metric or path section, or a line of the worst-path sections that
-cannot be read, fails the run. The unit's clock is 2,560 ps, its inputs
-carry 800 ps maximum and 100 ps minimum delay, and its outputs 800 ps maximum
-and -100 ps minimum.
+cannot be read, fails the run. ``make synth-unit`` reads the same
+constraints.
+
+The unit's clock is 2,560 ps, with an estimated clock tree delay of 350 ps
+until the tree is built. A port that meets a flop of a neighbouring unit is
+timed against a virtual clock that arrives with the same 350 ps, so the
+neighbour's flop counts as if it sat on the unit's own tree. The following
+table lists the port delays.
+
+=====================================  ===========  ===========
+Port                                   Max (ps)     Min (ps)
+=====================================  ===========  ===========
+input from a neighbouring unit         300          20
+output to a neighbouring unit          250          10
+input that is a pin of the block       800          100
+output that is a pin of the block      800          -100
+=====================================  ===========  ===========
+
+Pins of the block are timed from the clock at the pin, as in the whole
+design. A combinational path through two units is timed only by the
+whole-design synthesis. The layouts in the next table were run while every
+port of a unit carried the delays of a block pin.
 
 The following table lists the units laid out so far. Slack is the worst over
 both corners, with the corner of the worst path.
