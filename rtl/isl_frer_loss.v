@@ -10,21 +10,22 @@ module isl_frer_loss (
     input wire rst_n,
 
     // Chain results of the batch in V2
-    input wire [                               5-1:0] s_advanced,
-    input wire [                               5-1:0] s_origin_row,
-    input wire [              5*`ISL_FRER_HIST_W-1:0] s_open_hole,
-    input wire [              5*`ISL_FRER_FILL_W-1:0] s_advance,
-    input wire [               5*`ISL_FRER_SEQ_W-1:0] s_rec,
-    input wire [                `ISL_FRER_VD_POS-1:0] s_passed,
-    input wire [              5*`ISL_FRER_VD_POS-1:0] s_same,
-    input wire [`ISL_FRER_VD_POS*`ISL_FRER_SEQ_W-1:0] s_seq,
-    input wire [           5*`ISL_FRER_CNT_SAT_W-1:0] s_beyond,
+    input wire [                    `ISL_FRER_SLOTS-1:0] s_advanced,
+    input wire [                    `ISL_FRER_SLOTS-1:0] s_origin_row,
+    input wire [   `ISL_FRER_SLOTS*`ISL_FRER_HIST_W-1:0] s_open_hole,
+    input wire [   `ISL_FRER_SLOTS*`ISL_FRER_FILL_W-1:0] s_advance,
+    input wire [    `ISL_FRER_SLOTS*`ISL_FRER_SEQ_W-1:0] s_rec,
+    input wire [                   `ISL_FRER_VD_POS-1:0] s_passed,
+    input wire [   `ISL_FRER_SLOTS*`ISL_FRER_VD_POS-1:0] s_same,
+    input wire [   `ISL_FRER_VD_POS*`ISL_FRER_SEQ_W-1:0] s_seq,
+    input wire [`ISL_FRER_SLOTS*`ISL_FRER_CNT_SAT_W-1:0] s_beyond,
 
     // Lost count of every frame, two cycles later
-    output reg [5*`ISL_FRER_LOST_W-1:0] m_lost
+    output reg [`ISL_FRER_SLOTS*`ISL_FRER_LOST_W-1:0] m_lost
 );
 
   localparam P = `ISL_FRER_VD_POS;
+  localparam SLOTS = `ISL_FRER_SLOTS;
   localparam SW = `ISL_FRER_SEQ_W;
   localparam HW = `ISL_FRER_HIST_W;
   localparam FW = `ISL_FRER_FILL_W;
@@ -35,18 +36,18 @@ module isl_frer_loss (
   // -------------------------------------------------------------------------
   // C1: unreceived numbers that leave the row's window
   // -------------------------------------------------------------------------
-  reg [   5-1:0] c1_inside;
-  reg [5*HW-1:0] c1_open;
-  reg [5*FW-1:0] c1_advance;
-  reg [5*SW-1:0] c1_rec;
+  reg [SLOTS-1:0] c1_inside;
+  reg [SLOTS*HW-1:0] c1_open;
+  reg [SLOTS*FW-1:0] c1_advance;
+  reg [SLOTS*SW-1:0] c1_rec;
   reg [   P-1:0] c1_passed;
-  reg [ 5*P-1:0] c1_same;
+  reg [SLOTS*P-1:0] c1_same;
   reg [P*SW-1:0] c1_seq;
-  reg [5*QW-1:0] c1_beyond;
+  reg [SLOTS*QW-1:0] c1_beyond;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      c1_inside <= 5'd0;
+      c1_inside <= {SLOTS{1'b0}};
     end else begin
       c1_inside <= s_advanced & s_origin_row;
     end
@@ -62,13 +63,13 @@ module isl_frer_loss (
     c1_beyond  <= s_beyond;
   end
 
-  reg [5*HW-1:0] mask;
-  reg [  SW-1:0] back;
-  reg [  HW-1:0] received;
+  reg [SLOTS*HW-1:0] mask;
+  reg [SW-1:0] back;
+  reg [HW-1:0] received;
   integer j, z;
 
   always @* begin
-    for (j = 0; j < 5; j = j + 1) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
       received = {HW{1'b0}};
       for (z = 0; z < P; z = z + 1) begin
         back = c1_rec[j*SW+:SW] - c1_seq[z*SW+:SW];
@@ -84,19 +85,19 @@ module isl_frer_loss (
   // -------------------------------------------------------------------------
   // C2: population counts
   // -------------------------------------------------------------------------
-  reg [5*HW-1:0] c2_mask;
-  reg [5*QW-1:0] c2_beyond;
+  reg [SLOTS*HW-1:0] c2_mask;
+  reg [SLOTS*QW-1:0] c2_beyond;
 
   always @(posedge clk) begin
     c2_mask   <= mask;
     c2_beyond <= c1_beyond;
   end
 
-  reg [5*LW-1:0] total;
+  reg [SLOTS*LW-1:0] total;
   integer k;
 
   always @* begin
-    for (j = 0; j < 5; j = j + 1) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
       total[j*LW+:LW] = c2_beyond[j*QW+:QW];
       for (k = 0; k < HW; k = k + 1) begin
         total[j*LW+:LW] = total[j*LW+:LW] + {{(LW - 1) {1'b0}}, c2_mask[j*HW+k]};

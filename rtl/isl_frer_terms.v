@@ -10,21 +10,21 @@ module isl_frer_terms (
     input wire rst_n,
 
     // Batch with the rows taken in stage G
-    input wire [                5-1:0] s_valid,
-    input wire [   5*`ISL_FRER_AW-1:0] s_handle,
-    input wire [5*`ISL_FRER_SEQ_W-1:0] s_seq,
-    input wire [      5*`ISL_NS_W-1:0] s_time,
-    input wire [ 5*`ISL_FRER_ST_W-1:0] s_row,
-    input wire [5*`ISL_FRER_TMO_W-1:0] s_tmo,
-    input wire [5*`ISL_FRER_TMO_W-1:0] s_tmo_before,
-    input wire                         s_cmd_valid,
-    input wire [                2-1:0] s_cmd_code,
-    input wire [     `ISL_FRER_AW-1:0] s_cmd_handle,
-    input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_arg,
-    input wire [   `ISL_FRER_ST_W-1:0] s_cmd_row,
-    input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
-    input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
-    input wire [  `ISL_FRER_TMO_W-1:0] s_tmo_cmd_ahead,
+    input wire [                `ISL_FRER_SLOTS-1:0] s_valid,
+    input wire [   `ISL_FRER_SLOTS*`ISL_FRER_AW-1:0] s_handle,
+    input wire [`ISL_FRER_SLOTS*`ISL_FRER_SEQ_W-1:0] s_seq,
+    input wire [      `ISL_FRER_SLOTS*`ISL_NS_W-1:0] s_time,
+    input wire [ `ISL_FRER_SLOTS*`ISL_FRER_ST_W-1:0] s_row,
+    input wire [`ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] s_tmo,
+    input wire [`ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] s_tmo_before,
+    input wire                                       s_cmd_valid,
+    input wire [                              2-1:0] s_cmd_code,
+    input wire [                   `ISL_FRER_AW-1:0] s_cmd_handle,
+    input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_arg,
+    input wire [                 `ISL_FRER_ST_W-1:0] s_cmd_row,
+    input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
+    input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
+    input wire [                `ISL_FRER_TMO_W-1:0] s_tmo_cmd_ahead,
 
     // Terms for stage V2
     output reg [                                    `ISL_FRER_VD_POS-1:0] m_valid,
@@ -46,7 +46,7 @@ module isl_frer_terms (
     output reg [                                    `ISL_FRER_VD_POS-1:0] m_history_bit,
     output reg [                  `ISL_FRER_VD_POS*`ISL_FRER_VD_NB*2-1:0] m_expired,
     output reg [                    `ISL_FRER_VD_POS*`ISL_FRER_VD_NB-1:0] m_lost_any,
-    output reg [                                  5*`ISL_FRER_HIST_W-1:0] m_open_hole,
+    output reg [                    `ISL_FRER_SLOTS*`ISL_FRER_HIST_W-1:0] m_open_hole,
     output reg [                   `ISL_FRER_VD_POS*`ISL_FRER_VD_POS-1:0] m_behind_128,
     output reg [                   `ISL_FRER_VD_POS*`ISL_FRER_VD_POS-1:0] m_above_row,
     output reg [                   `ISL_FRER_VD_POS*`ISL_FRER_VD_POS-1:0] m_above,
@@ -61,6 +61,7 @@ module isl_frer_terms (
 );
 
   localparam P = `ISL_FRER_VD_POS;
+  localparam SLOTS = `ISL_FRER_SLOTS;
   localparam NB = `ISL_FRER_VD_NB;
   localparam RB = `ISL_FRER_VD_ROW;
   localparam OWN = `ISL_FRER_VD_OWN;
@@ -200,29 +201,29 @@ module isl_frer_terms (
   // -------------------------------------------------------------------------
   // Per-position terms
   // -------------------------------------------------------------------------
-  wire [P*NB*CW-1:0] cls;
-  wire [    P*P-1:0] equal;
-  wire [      P-1:0] history_bit;
-  wire [ P*NB*2-1:0] expired;
-  wire [   P*NB-1:0] lost_any;
-  wire [    P*P-1:0] behind_128;
-  wire [   5*HW-1:0] open_hole_of;
-  wire [    P*P-1:0] above_row;
-  wire [    P*P-1:0] above;
-  wire [    P*P-1:0] near_row;
-  wire [    P*P-1:0] near;
-  wire [P*NB*QW-1:0] range_origin;
-  wire [P*NB*QW-1:0] range_base;
-  wire [ P*P*FW-1:0] advance;
-  wire [ P*P*FW-1:0] fill_from;
-  wire [ P*P*FW-1:0] offset;
-  wire [ P*P*FW-1:0] offset_row;
+  wire [ P*NB*CW-1:0] cls;
+  wire [     P*P-1:0] equal;
+  wire [       P-1:0] history_bit;
+  wire [  P*NB*2-1:0] expired;
+  wire [    P*NB-1:0] lost_any;
+  wire [     P*P-1:0] behind_128;
+  wire [SLOTS*HW-1:0] open_hole_of;
+  wire [     P*P-1:0] above_row;
+  wire [     P*P-1:0] above;
+  wire [     P*P-1:0] near_row;
+  wire [     P*P-1:0] near;
+  wire [ P*NB*QW-1:0] range_origin;
+  wire [ P*NB*QW-1:0] range_base;
+  wire [  P*P*FW-1:0] advance;
+  wire [  P*P*FW-1:0] fill_from;
+  wire [  P*P*FW-1:0] offset;
+  wire [  P*P*FW-1:0] offset_row;
 
-  wire [     TW-1:0] arg_ahead = m_valid[CO] ? m_arg_own : {TW{1'b0}};
+  wire [      TW-1:0] arg_ahead = m_valid[CO] ? m_arg_own : {TW{1'b0}};
 
   // Effective argument of the command of the batch ahead, formed in stage G
-  wire [     TW-1:0] tmo_ahead = s_tmo_cmd_ahead;
-  wire               tmo_ahead_on = (s_tmo_cmd_ahead != 0);
+  wire [      TW-1:0] tmo_ahead = s_tmo_cmd_ahead;
+  wire                tmo_ahead_on = (s_tmo_cmd_ahead != 0);
 
   generate
     for (y = 0; y < P; y = y + 1) begin : g_pos

@@ -10,48 +10,49 @@ module isl_frer_verdict (
     input wire rst_n,
 
     // Batch with the rows taken in stage G
-    input wire [                5-1:0] s_valid,
-    input wire [   5*`ISL_FRER_AW-1:0] s_handle,
-    input wire [5*`ISL_FRER_SEQ_W-1:0] s_seq,
-    input wire [      5*`ISL_NS_W-1:0] s_time,
-    input wire [ 5*`ISL_FRER_ST_W-1:0] s_row,
-    input wire [5*`ISL_FRER_TMO_W-1:0] s_tmo,
-    input wire [5*`ISL_FRER_TMO_W-1:0] s_tmo_before,
-    input wire                         s_cmd_valid,
-    input wire [                2-1:0] s_cmd_code,
-    input wire [     `ISL_FRER_AW-1:0] s_cmd_handle,
-    input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_arg,
-    input wire [   `ISL_FRER_ST_W-1:0] s_cmd_row,
-    input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
-    input wire [  `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
-    input wire [  `ISL_FRER_TMO_W-1:0] s_tmo_cmd_ahead,
+    input wire [                `ISL_FRER_SLOTS-1:0] s_valid,
+    input wire [   `ISL_FRER_SLOTS*`ISL_FRER_AW-1:0] s_handle,
+    input wire [`ISL_FRER_SLOTS*`ISL_FRER_SEQ_W-1:0] s_seq,
+    input wire [      `ISL_FRER_SLOTS*`ISL_NS_W-1:0] s_time,
+    input wire [ `ISL_FRER_SLOTS*`ISL_FRER_ST_W-1:0] s_row,
+    input wire [`ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] s_tmo,
+    input wire [`ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] s_tmo_before,
+    input wire                                       s_cmd_valid,
+    input wire [                              2-1:0] s_cmd_code,
+    input wire [                   `ISL_FRER_AW-1:0] s_cmd_handle,
+    input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_arg,
+    input wire [                 `ISL_FRER_ST_W-1:0] s_cmd_row,
+    input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
+    input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
+    input wire [                `ISL_FRER_TMO_W-1:0] s_tmo_cmd_ahead,
 
     // GLOBAL_TMO of this cycle and the one before, for the rows written
     input wire [`ISL_FRER_TMO_W-1:0] global_tmo,
     input wire [`ISL_FRER_TMO_W-1:0] global_before,
 
     // Verdicts and outcomes of the frames, one cycle after V2
-    output reg [          5-1:0] m_vd_valid,
-    output reg [5*`ISL_FK_W-1:0] m_vd_kinds,
-    output reg [          5-1:0] m_passed,
-    output reg [          5-1:0] m_reset,
+    output reg [`ISL_FRER_SLOTS-1:0] m_vd_valid,
+    output reg [`ISL_FRER_SLOTS*`ISL_FK_W-1:0] m_vd_kinds,
+    output reg [`ISL_FRER_SLOTS-1:0] m_passed,
+    output reg [`ISL_FRER_SLOTS-1:0] m_reset,
 
     // Lost counts, two cycles after the verdicts
-    output wire [5*`ISL_FRER_LOST_W-1:0] m_lost,
+    output wire [`ISL_FRER_SLOTS*`ISL_FRER_LOST_W-1:0] m_lost,
 
     // Rows after the batch, one per stream, slot 5 for the command
-    output reg [               6-1:0] m_wr_valid,
-    output reg [  6*`ISL_FRER_AW-1:0] m_wr_handle,
-    output reg [6*`ISL_FRER_ST_W-1:0] m_wr_row,
+    output reg [`ISL_FRER_VD_OWN-1:0] m_wr_valid,
+    output reg [`ISL_FRER_VD_OWN*`ISL_FRER_AW-1:0] m_wr_handle,
+    output reg [`ISL_FRER_VD_OWN*`ISL_FRER_ST_W-1:0] m_wr_row,
 
     // Effective timeouts of those rows for a batch whose stage G is the
     // cycle of V2, and the streams that V2 writes in this cycle
-    output reg  [6*`ISL_FRER_TMO_W-1:0] m_wr_tmo,
-    output reg  [6*`ISL_FRER_TMO_W-1:0] m_wr_tmo_before,
-    output wire [                6-1:0] m_v2_write
+    output reg [`ISL_FRER_VD_OWN*`ISL_FRER_TMO_W-1:0] m_wr_tmo,
+    output reg [`ISL_FRER_VD_OWN*`ISL_FRER_TMO_W-1:0] m_wr_tmo_before,
+    output wire [`ISL_FRER_VD_OWN-1:0] m_v2_write
 );
 
   localparam P = `ISL_FRER_VD_POS;
+  localparam SLOTS = `ISL_FRER_SLOTS;
   localparam NB = `ISL_FRER_VD_NB;
   localparam OWN = `ISL_FRER_VD_OWN;
   localparam AW = `ISL_FRER_AW;
@@ -67,37 +68,37 @@ module isl_frer_verdict (
   // -------------------------------------------------------------------------
   // V1
   // -------------------------------------------------------------------------
-  wire [                 P-1:0] valid;
-  wire [                 P-1:0] frame;
-  wire [               2*P-1:0] code;
-  wire [                TW-1:0] arg_ahead;
-  wire [                TW-1:0] arg_own;
-  wire [              P*SW-1:0] seq;
-  wire [              P*NW-1:0] time_ns;
-  wire [                 P-1:0] row_take_any;
-  wire [            OWN*AW-1:0] own_handle;
-  wire [           OWN*STW-1:0] own_row;
-  wire [               P*P-1:0] same;
-  wire [               P*P-1:0] prev;
-  wire [                 P-1:0] first;
-  wire [                 P-1:0] last_of_handle;
-  wire [           P*NB*CW-1:0] class_of;
-  wire [               P*P-1:0] equal;
-  wire [                 P-1:0] history_bit;
-  wire [            P*NB*2-1:0] expired;
-  wire [              P*NB-1:0] lost_any;
-  wire [               P*P-1:0] behind_128;
-  wire [5*`ISL_FRER_HIST_W-1:0] open_hole;
-  wire [               P*P-1:0] above_row;
-  wire [               P*P-1:0] above;
-  wire [               P*P-1:0] near_row;
-  wire [               P*P-1:0] near;
-  wire [           P*NB*QW-1:0] range_origin;
-  wire [           P*NB*QW-1:0] range_base;
-  wire [            P*P*FW-1:0] advance;
-  wire [            P*P*FW-1:0] fill_from;
-  wire [            P*P*FW-1:0] offset;
-  wire [            P*P*FW-1:0] offset_row;
+  wire [                     P-1:0] valid;
+  wire [                     P-1:0] frame;
+  wire [                   2*P-1:0] code;
+  wire [                    TW-1:0] arg_ahead;
+  wire [                    TW-1:0] arg_own;
+  wire [                  P*SW-1:0] seq;
+  wire [                  P*NW-1:0] time_ns;
+  wire [                     P-1:0] row_take_any;
+  wire [                OWN*AW-1:0] own_handle;
+  wire [               OWN*STW-1:0] own_row;
+  wire [                   P*P-1:0] same;
+  wire [                   P*P-1:0] prev;
+  wire [                     P-1:0] first;
+  wire [                     P-1:0] last_of_handle;
+  wire [               P*NB*CW-1:0] class_of;
+  wire [                   P*P-1:0] equal;
+  wire [                     P-1:0] history_bit;
+  wire [                P*NB*2-1:0] expired;
+  wire [                  P*NB-1:0] lost_any;
+  wire [                   P*P-1:0] behind_128;
+  wire [SLOTS*`ISL_FRER_HIST_W-1:0] open_hole;
+  wire [                   P*P-1:0] above_row;
+  wire [                   P*P-1:0] above;
+  wire [                   P*P-1:0] near_row;
+  wire [                   P*P-1:0] near;
+  wire [               P*NB*QW-1:0] range_origin;
+  wire [               P*NB*QW-1:0] range_base;
+  wire [                P*P*FW-1:0] advance;
+  wire [                P*P*FW-1:0] fill_from;
+  wire [                P*P*FW-1:0] offset;
+  wire [                P*P*FW-1:0] offset_row;
 
   isl_frer_terms u_terms (
       .clk             (clk),
@@ -244,12 +245,12 @@ module isl_frer_verdict (
   // -------------------------------------------------------------------------
   // C1 and C2
   // -------------------------------------------------------------------------
-  reg [5*FW-1:0] advance_sel;
-  reg [5*SW-1:0] rec;
+  reg [SLOTS*FW-1:0] advance_sel;
+  reg [SLOTS*SW-1:0] rec;
   integer i, b;
 
   always @* begin
-    for (i = 0; i < 5; i = i + 1) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
       advance_sel[i*FW+:FW] = {FW{1'b0}};
       for (b = 0; b < P; b = b + 1) begin
         if (in_base_of[(OWN+i)*NB+b]) begin
@@ -263,15 +264,15 @@ module isl_frer_verdict (
   isl_frer_loss u_loss (
       .clk         (clk),
       .rst_n       (rst_n),
-      .s_advanced  (advanced[OWN+:5]),
-      .s_origin_row(origin_row[OWN+:5]),
+      .s_advanced  (advanced[OWN+:SLOTS]),
+      .s_origin_row(origin_row[OWN+:SLOTS]),
       .s_open_hole (open_hole),
       .s_advance   (advance_sel),
       .s_rec       (rec),
       .s_passed    (passed),
-      .s_same      (same[OWN*P+:5*P]),
+      .s_same      (same[OWN*P+:SLOTS*P]),
       .s_seq       (seq),
-      .s_beyond    (beyond[OWN*QW+:5*QW]),
+      .s_beyond    (beyond[OWN*QW+:SLOTS*QW]),
       .m_lost      (m_lost)
   );
 
@@ -280,11 +281,11 @@ module isl_frer_verdict (
   // -------------------------------------------------------------------------
   wire [OWN-1:0] own_frame = valid[OWN+:OWN] & frame[OWN+:OWN];
   wire [OWN-1:0] own_write = valid[OWN+:OWN] & last_of_handle[OWN+:OWN];
-  reg [5*`ISL_FK_W-1:0] kinds;
+  reg [SLOTS*`ISL_FK_W-1:0] kinds;
   integer j;
 
   always @* begin
-    for (j = 0; j < 5; j = j + 1) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
       kinds[j*`ISL_FK_W+`ISL_FK_DUPLICATE]    = duplicate[OWN+j];
       kinds[j*`ISL_FK_W+`ISL_FK_LOST]         = lost[OWN+j];
       kinds[j*`ISL_FK_W+`ISL_FK_OUT_OF_ORDER] = out_of_order[OWN+j];
@@ -324,18 +325,18 @@ module isl_frer_verdict (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      m_vd_valid <= 5'd0;
-      m_wr_valid <= 6'd0;
+      m_vd_valid <= {SLOTS{1'b0}};
+      m_wr_valid <= {OWN{1'b0}};
     end else begin
-      m_vd_valid <= own_frame[4:0];
+      m_vd_valid <= own_frame[SLOTS-1:0];
       m_wr_valid <= own_write;
     end
   end
 
   always @(posedge clk) begin
     m_vd_kinds      <= kinds;
-    m_passed        <= passed[OWN+:5];
-    m_reset         <= reset[OWN+:5];
+    m_passed        <= passed[OWN+:SLOTS];
+    m_reset         <= reset[OWN+:SLOTS];
     m_wr_handle     <= own_handle;
     m_wr_row        <= new_row;
     m_wr_tmo        <= wr_tmo;
@@ -344,7 +345,7 @@ module isl_frer_verdict (
 
   wire unused = &{
     1'b0,
-    own_frame[5],
+    own_frame[OWN-1],
     passed[OWN-1:0],
     reset[OWN-1:0],
     reset[P-1],
