@@ -1203,9 +1203,9 @@ and its predecessors, the following terms.
   argument (or GLOBAL_TMO for 0). Each compare sums three operands and forms
   only the carry out, so no 64-bit difference is built.
 
-Stage V2 runs the narrow chain in slot order over the batch ahead and then the
-batch. After each predecessor it carries the base, the origin, FILL, TAKE_ANY,
-the last passed time, TIMEOUT and whether the predecessor passed. A frame
+Stage V2 runs the narrow chain in slot order over the batch. After each
+position it carries the base, the origin, FILL, TAKE_ANY, the last passed
+time, TIMEOUT and whether the position passed. A frame
 taken by take-any, after a reset by the timeout or after a CLEAR, becomes the
 origin. For each slot V2 selects the terms of its base and origin and gives
 the case of section 20.3.3. A frame that advances the window counts a loss
@@ -1267,13 +1267,25 @@ build the row, so no zero test follows V2's chain. The deadline itself
 (``LAST + T x 1,024``) is not formed in G, because G does not hold the frames'
 times, and a LAST forwarded from V2 would put a 64-bit add behind V2's chain.
 
+The batch ahead is not run through the chain again. In its own V2 cycle the
+chain state after each of its positions (TAKE_ANY, the CLEAR flag, the base,
+origin and last passed pointers, the timeout select and whether the position
+passed) is registered, and in the next cycle it stands for positions 0 to 5.
+The register is written in every cycle, so it always holds the batch that V1
+presents as the batch ahead. Position ``6 + n`` of a batch becomes position
+``n`` of the next. A pointer to ``R`` or to the batch before becomes a pointer
+to ``R``, because the next batch's row already holds that batch's rows, and a
+SET_TIMEOUT of the batch becomes the command ahead. The serial part of V2 then
+spans the six positions of the batch instead of twelve, and no cycle is
+added.
+
 Every effective timeout of a batch is formed with GLOBAL_TMO of the batch's
-G cycle. V1 runs the compares of the batch ahead again, because V2 runs that
-batch's chain again before the batch's own. G therefore forms each row's
-effective timeout twice, with GLOBAL_TMO of its own cycle and with that of
-the cycle before, and V1 takes the second for the positions of the batch
-ahead. A write of GLOBAL_TMO then applies to the batches that pass G from the
-next cycle on, and never judges one frame with two values.
+G cycle, and every frame is judged once, in its own V2 cycle, so a write of
+GLOBAL_TMO applies to the batches that pass G from the next cycle on. G still
+forms each row's effective timeout a second time with GLOBAL_TMO of the cycle
+before, for the compares of the batch ahead's positions as successors. Since
+the chain state of the batch ahead is carried, those compares are no longer
+read, and synthesis removes them with the second value.
 
 V1 forms its pair terms for every pair whatever the handles and uses them only
 where the handles match. A batch holds at most five slots and the batch ahead

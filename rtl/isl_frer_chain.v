@@ -26,6 +26,15 @@ module isl_frer_chain (
     input wire [`ISL_FRER_VD_POS*`ISL_FRER_VD_NB*`ISL_FRER_CNT_SAT_W-1:0] range_origin,
     input wire [`ISL_FRER_VD_POS*`ISL_FRER_VD_NB*`ISL_FRER_CNT_SAT_W-1:0] range_base,
 
+    // State after every position of the batch ahead, from its own V2 cycle
+    input wire [                 `ISL_FRER_VD_OWN-1:0] ahead_take_any,
+    input wire [                 `ISL_FRER_VD_OWN-1:0] ahead_cleared,
+    input wire [ `ISL_FRER_VD_OWN*`ISL_FRER_VD_NB-1:0] ahead_base,
+    input wire [ `ISL_FRER_VD_OWN*`ISL_FRER_VD_NB-1:0] ahead_origin,
+    input wire [ `ISL_FRER_VD_OWN*`ISL_FRER_VD_NB-1:0] ahead_last,
+    input wire [`ISL_FRER_VD_OWN*`ISL_FRER_TSEL_W-1:0] ahead_timeout,
+    input wire [                 `ISL_FRER_VD_OWN-1:0] ahead_passed,
+
     // State after every position
     output wire [                    `ISL_FRER_VD_POS-1:0] out_take_any,
     output wire [                    `ISL_FRER_VD_POS-1:0] out_cleared,
@@ -51,19 +60,64 @@ module isl_frer_chain (
   localparam NB = `ISL_FRER_VD_NB;
   localparam RB = `ISL_FRER_VD_ROW;
   localparam OWN = `ISL_FRER_VD_OWN;
-  localparam CA = `ISL_FRER_VD_CMD_AHEAD;
   localparam CO = `ISL_FRER_VD_CMD_OWN;
   localparam CW = `ISL_FRER_CLS_W;
   localparam QW = `ISL_FRER_CNT_SAT_W;
   localparam XW = `ISL_FRER_TSEL_W;
   localparam [NB-1:0] AT_ROW = {1'b1, {(NB - 1) {1'b0}}};
   localparam [XW-1:0] TMO_ROW = 3'b001;
-  localparam [XW-1:0] TMO_AHEAD = 3'b010;
   localparam [XW-1:0] TMO_OWN = 3'b100;
 
   genvar y, z;
   generate
-    for (y = 0; y < P; y = y + 1) begin : g_pos
+
+    // -------------------------------------------------------------------------
+    // Batch ahead
+    // -------------------------------------------------------------------------
+    // The batch ahead ran this chain in its own V2 cycle, from the same rows,
+    // so its state after every position is taken from that cycle's register
+    // and the serial chain spans this batch alone.
+    for (y = 0; y < OWN; y = y + 1) begin : g_ahead
+      assign out_take_any[y]       = ahead_take_any[y];
+      assign out_cleared[y]        = ahead_cleared[y];
+      assign out_base[y*NB+:NB]    = ahead_base[y*NB+:NB];
+      assign out_origin[y*NB+:NB]  = ahead_origin[y*NB+:NB];
+      assign out_last[y*NB+:NB]    = ahead_last[y*NB+:NB];
+      assign out_timeout[y*XW+:XW] = ahead_timeout[y*XW+:XW];
+      assign passed[y]             = ahead_passed[y];
+      assign in_base_of[y*NB+:NB]  = {NB{1'b0}};
+      assign origin_row[y]         = 1'b0;
+      assign advanced[y]           = 1'b0;
+      assign beyond[y*QW+:QW]      = {QW{1'b0}};
+      assign reset[y]              = 1'b0;
+      assign duplicate[y]          = 1'b0;
+      assign out_of_order[y]       = 1'b0;
+      assign rogue[y]              = 1'b0;
+      assign lost[y]               = 1'b0;
+
+      wire unused_terms = &{
+        1'b0,
+        valid[y],
+        frame[y],
+        code[y*2+:2],
+        row_take_any[y],
+        same[y*P+:P],
+        prev[y*P+:P],
+        first[y],
+        class_of[y*NB*CW+:NB*CW],
+        equal[y*P+:P],
+        history_bit[y],
+        expired[y*NB*2+:NB*2],
+        lost_any[y*NB+:NB],
+        behind_128[y*P+:P],
+        above_row[y*P+:P],
+        near_row[y*P+:P],
+        range_origin[y*NB*QW+:NB*QW],
+        range_base[y*NB*QW+:NB*QW]
+      };
+    end
+
+    for (y = OWN; y < P; y = y + 1) begin : g_pos
 
       // -----------------------------------------------------------------------
       // State before the position
@@ -137,7 +191,7 @@ module isl_frer_chain (
       end
 
       wire is_frame = valid[y] && frame[y];
-      wire is_cmd = valid[y] && (y == CA || y == CO);
+      wire is_cmd = valid[y] && (y == CO);
       wire [1:0] cmd_code = code[y*2+:2];
       wire taken = is_frame && (in_take_any || timed_out);
       wire judged = is_frame && !taken;
@@ -162,12 +216,12 @@ module isl_frer_chain (
       assign out_base[y*NB+:NB] = (taken || ahead) ? here : in_base;
       assign out_origin[y*NB+:NB] = taken ? here : in_origin;
       assign out_last[y*NB+:NB] = passed[y] ? here : in_last;
-      assign out_timeout[y*XW+:XW] = !set_timeout ? in_timeout : (y == CA) ? TMO_AHEAD : TMO_OWN;
+      assign out_timeout[y*XW+:XW] = set_timeout ? TMO_OWN : in_timeout;
 
       // -----------------------------------------------------------------------
       // Loss of an advancing frame of this batch
       // -----------------------------------------------------------------------
-      if (y >= OWN && y != CO) begin : g_lost
+      if (y != CO) begin : g_lost
         reg          inside_lost;
         reg [QW-1:0] count;
         reg [QW-1:0] range;

@@ -54,6 +54,7 @@ module isl_frer_verdict (
   localparam P = `ISL_FRER_VD_POS;
   localparam SLOTS = `ISL_FRER_SLOTS;
   localparam NB = `ISL_FRER_VD_NB;
+  localparam RB = `ISL_FRER_VD_ROW;
   localparam OWN = `ISL_FRER_VD_OWN;
   localparam AW = `ISL_FRER_AW;
   localparam SW = `ISL_FRER_SEQ_W;
@@ -154,60 +155,123 @@ module isl_frer_verdict (
   // -------------------------------------------------------------------------
   // V2 chain
   // -------------------------------------------------------------------------
-  wire [   P-1:0] out_take_any;
-  wire [   P-1:0] out_cleared;
-  wire [P*NB-1:0] out_base;
-  wire [P*NB-1:0] out_origin;
-  wire [P*NB-1:0] out_last;
-  wire [P*XW-1:0] out_timeout;
-  wire [   P-1:0] passed;
-  wire [   P-1:0] reset;
-  wire [   P-1:0] duplicate;
-  wire [   P-1:0] out_of_order;
-  wire [   P-1:0] rogue;
-  wire [   P-1:0] lost;
-  wire [P*NB-1:0] in_base_of;
-  wire [   P-1:0] origin_row;
-  wire [   P-1:0] advanced;
-  wire [P*QW-1:0] beyond;
+  wire [     P-1:0] out_take_any;
+  wire [     P-1:0] out_cleared;
+  wire [  P*NB-1:0] out_base;
+  wire [  P*NB-1:0] out_origin;
+  wire [  P*NB-1:0] out_last;
+  wire [  P*XW-1:0] out_timeout;
+  wire [     P-1:0] passed;
+  wire [     P-1:0] reset;
+  wire [     P-1:0] duplicate;
+  wire [     P-1:0] out_of_order;
+  wire [     P-1:0] rogue;
+  wire [     P-1:0] lost;
+  wire [  P*NB-1:0] in_base_of;
+  wire [     P-1:0] origin_row;
+  wire [     P-1:0] advanced;
+  wire [  P*QW-1:0] beyond;
+
+  reg  [   OWN-1:0] ahead_take_any_reg;
+  reg  [   OWN-1:0] ahead_cleared_reg;
+  reg  [OWN*NB-1:0] ahead_base_reg;
+  reg  [OWN*NB-1:0] ahead_origin_reg;
+  reg  [OWN*NB-1:0] ahead_last_reg;
+  reg  [OWN*XW-1:0] ahead_timeout_reg;
+  reg  [   OWN-1:0] ahead_passed_reg;
 
   isl_frer_chain u_chain (
-      .valid       (valid),
-      .frame       (frame),
-      .code        (code),
-      .row_take_any(row_take_any),
-      .same        (same),
-      .prev        (prev),
-      .first       (first),
-      .class_of    (class_of),
-      .equal       (equal),
-      .history_bit (history_bit),
-      .expired     (expired),
-      .lost_any    (lost_any),
-      .behind_128  (behind_128),
-      .above_row   (above_row),
-      .above       (above),
-      .near_row    (near_row),
-      .near        (near),
-      .range_origin(range_origin),
-      .range_base  (range_base),
-      .out_take_any(out_take_any),
-      .out_cleared (out_cleared),
-      .out_base    (out_base),
-      .out_origin  (out_origin),
-      .out_last    (out_last),
-      .out_timeout (out_timeout),
-      .passed      (passed),
-      .in_base_of  (in_base_of),
-      .origin_row  (origin_row),
-      .advanced    (advanced),
-      .beyond      (beyond),
-      .reset       (reset),
-      .duplicate   (duplicate),
-      .out_of_order(out_of_order),
-      .rogue       (rogue),
-      .lost        (lost)
+      .valid         (valid),
+      .frame         (frame),
+      .code          (code),
+      .row_take_any  (row_take_any),
+      .same          (same),
+      .prev          (prev),
+      .first         (first),
+      .class_of      (class_of),
+      .equal         (equal),
+      .history_bit   (history_bit),
+      .expired       (expired),
+      .lost_any      (lost_any),
+      .behind_128    (behind_128),
+      .above_row     (above_row),
+      .above         (above),
+      .near_row      (near_row),
+      .near          (near),
+      .range_origin  (range_origin),
+      .range_base    (range_base),
+      .ahead_take_any(ahead_take_any_reg),
+      .ahead_cleared (ahead_cleared_reg),
+      .ahead_base    (ahead_base_reg),
+      .ahead_origin  (ahead_origin_reg),
+      .ahead_last    (ahead_last_reg),
+      .ahead_timeout (ahead_timeout_reg),
+      .ahead_passed  (ahead_passed_reg),
+      .out_take_any  (out_take_any),
+      .out_cleared   (out_cleared),
+      .out_base      (out_base),
+      .out_origin    (out_origin),
+      .out_last      (out_last),
+      .out_timeout   (out_timeout),
+      .passed        (passed),
+      .in_base_of    (in_base_of),
+      .origin_row    (origin_row),
+      .advanced      (advanced),
+      .beyond        (beyond),
+      .reset         (reset),
+      .duplicate     (duplicate),
+      .out_of_order  (out_of_order),
+      .rogue         (rogue),
+      .lost          (lost)
   );
+
+  // -------------------------------------------------------------------------
+  // V2 state for the next batch
+  // -------------------------------------------------------------------------
+  // Position OWN + n of this batch is position n of the next one. A pointer
+  // to the row or to the batch ahead becomes a pointer to the row, because
+  // the next batch's row already holds the rows of the batch ahead.
+  function [NB-1:0] next_view;
+    input [NB-1:0] pointer;
+    begin
+      next_view          = {NB{1'b0}};
+      next_view[OWN-1:0] = pointer[P-1:OWN];
+      next_view[RB]      = pointer[RB] | (|pointer[OWN-1:0]);
+    end
+  endfunction
+
+  // A SET_TIMEOUT of this batch is the command ahead of the next one, and
+  // the argument of the command ahead is in the next batch's row.
+  function [XW-1:0] next_timeout;
+    input [XW-1:0] choice;
+    begin
+      next_timeout = {1'b0, choice[2], choice[1] | choice[0]};
+    end
+  endfunction
+
+  integer a;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_take_any_reg <= {OWN{1'b0}};
+      ahead_cleared_reg  <= {OWN{1'b0}};
+      ahead_base_reg     <= {(OWN * NB) {1'b0}};
+      ahead_origin_reg   <= {(OWN * NB) {1'b0}};
+      ahead_last_reg     <= {(OWN * NB) {1'b0}};
+      ahead_timeout_reg  <= {(OWN * XW) {1'b0}};
+      ahead_passed_reg   <= {OWN{1'b0}};
+    end else begin
+      for (a = 0; a < OWN; a = a + 1) begin
+        ahead_take_any_reg[a]       <= out_take_any[OWN+a];
+        ahead_cleared_reg[a]        <= out_cleared[OWN+a];
+        ahead_base_reg[a*NB+:NB]    <= next_view(out_base[(OWN+a)*NB+:NB]);
+        ahead_origin_reg[a*NB+:NB]  <= next_view(out_origin[(OWN+a)*NB+:NB]);
+        ahead_last_reg[a*NB+:NB]    <= next_view(out_last[(OWN+a)*NB+:NB]);
+        ahead_timeout_reg[a*XW+:XW] <= next_timeout(out_timeout[(OWN+a)*XW+:XW]);
+        ahead_passed_reg[a]         <= passed[OWN+a];
+      end
+    end
+  end
 
   // -------------------------------------------------------------------------
   // V2 rows
