@@ -1170,6 +1170,14 @@ so ``c`` is at least ``r + 5``. Four hints of cycle ``r`` are looked up in
 ``c + 1``, at least ``r + 6``. The one cycle of slack takes one arrival read
 ahead of the hints. A command fetch never takes it, because it comes last.
 
+Each lane queue keeps the keys of its first three entries in flops, so that
+the release decision starts without a read of the queue's key array. At the
+end of each cycle the three are taken from the next five places after the
+pops, where places 3 and 4 are read from the array and the entry written in
+the same cycle replaces its place's copy. The queue's peak occupancy follows
+the count one cycle late, and a write of EVL_PEAKn takes the count of the
+next cycle, which is the occupancy after the change of the write's cycle.
+
 8.5 Verdict stages
 ------------------
 

@@ -73,6 +73,7 @@ module isl_evl_fifo #(
   reg  [CW-1:0] count_next;
   reg  [CW-1:0] peak_reg;
   reg  [CW-1:0] peak_next;
+  reg           clear_pending_reg;
   wire          take;
   wire          drop;
 
@@ -83,20 +84,27 @@ module isl_evl_fifo #(
     rd_ptr_next = rd_ptr_reg + {{(AW - 2) {1'b0}}, pop_count};
     wr_ptr_next = wr_ptr_reg + {{(AW - 1) {1'b0}}, take};
     count_next  = count_reg + {{(CW - 1) {1'b0}}, take} - {{(CW - 2) {1'b0}}, pop_count};
-    peak_next   = peak_clear ? count_next : ((count_next > peak_reg) ? count_next : peak_reg);
+  end
+
+  // The peak follows the count one cycle late, and a clear takes the count
+  // one cycle after the write, so the release decision ends at the count.
+  always @* begin
+    peak_next = clear_pending_reg ? count_reg : ((count_reg > peak_reg) ? count_reg : peak_reg);
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_ptr_reg <= {AW{1'b0}};
-      wr_ptr_reg <= {AW{1'b0}};
-      count_reg  <= {CW{1'b0}};
-      peak_reg   <= {CW{1'b0}};
+      rd_ptr_reg        <= {AW{1'b0}};
+      wr_ptr_reg        <= {AW{1'b0}};
+      count_reg         <= {CW{1'b0}};
+      peak_reg          <= {CW{1'b0}};
+      clear_pending_reg <= 1'b0;
     end else begin
-      rd_ptr_reg <= rd_ptr_next;
-      wr_ptr_reg <= wr_ptr_next;
-      count_reg  <= count_next;
-      peak_reg   <= peak_next;
+      rd_ptr_reg        <= rd_ptr_next;
+      wr_ptr_reg        <= wr_ptr_next;
+      count_reg         <= count_next;
+      peak_reg          <= peak_next;
+      clear_pending_reg <= peak_clear;
     end
   end
 
@@ -149,9 +157,23 @@ module isl_evl_fifo #(
   // =========================================================================
   // Keys
   // =========================================================================
-  reg [KW-1:0] key_reg[0:DEPTH-1];
-  wire [AW-1:0] rd_ptr_second = rd_ptr_reg + {{(AW - 1) {1'b0}}, 1'b1};
-  wire [AW-1:0] rd_ptr_third = rd_ptr_reg + {{(AW - 2) {1'b0}}, 2'd2};
+  // The first three keys are kept in flops, so that the release decision
+  // starts without a read of the key array. After the pops of a cycle they
+  // are refilled from the next five places, where the entry written in the
+  // same cycle replaces the array's stale copy.
+  localparam NEAR = 5;
+
+  reg     [     KW-1:0] key_reg                                                [0:DEPTH-1];
+  reg     [     KW-1:0] head_key_reg;
+  reg     [     KW-1:0] second_key_reg;
+  reg     [     KW-1:0] third_key_reg;
+  reg     [NEAR*KW-1:0] near_key;
+  reg     [   3*KW-1:0] front_next;
+  reg     [        2:0] place;
+  wire    [     AW-1:0] rd_ptr_second = rd_ptr_reg + {{(AW - 1) {1'b0}}, 1'b1};
+  wire    [     AW-1:0] rd_ptr_fourth = rd_ptr_reg + {{(AW - 2) {1'b0}}, 2'd3};
+  wire    [     AW-1:0] rd_ptr_fifth = rd_ptr_reg + {{(AW - 3) {1'b0}}, 3'd4};
+  integer               n;
 
   always @(posedge clk) begin
     if (take) begin
@@ -159,12 +181,33 @@ module isl_evl_fifo #(
     end
   end
 
+  always @* begin
+    near_key = {
+      key_reg[rd_ptr_fifth], key_reg[rd_ptr_fourth], third_key_reg, second_key_reg, head_key_reg
+    };
+    for (n = 0; n < NEAR; n = n + 1) begin
+      if (take && (count_reg == n[CW-1:0])) begin
+        near_key[n*KW+:KW] = final_data[KW-1:0];
+      end
+    end
+    for (n = 0; n < 3; n = n + 1) begin
+      place                = n[2:0] + {1'b0, pop_count};
+      front_next[n*KW+:KW] = near_key[place*KW+:KW];
+    end
+  end
+
+  always @(posedge clk) begin
+    head_key_reg   <= front_next[0+:KW];
+    second_key_reg <= front_next[KW+:KW];
+    third_key_reg  <= front_next[2*KW+:KW];
+  end
+
   assign head_valid   = count_reg != {CW{1'b0}};
-  assign head_key     = key_reg[rd_ptr_reg];
+  assign head_key     = head_key_reg;
   assign second_valid = count_reg > {{(CW - 1) {1'b0}}, 1'b1};
-  assign second_key   = key_reg[rd_ptr_second];
+  assign second_key   = second_key_reg;
   assign third_valid  = count_reg > {{(CW - 2) {1'b0}}, 2'd2};
-  assign third_key    = key_reg[rd_ptr_third];
+  assign third_key    = third_key_reg;
 
   // =========================================================================
   // Row hold
