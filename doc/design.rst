@@ -1256,20 +1256,17 @@ seven-way select in front of V1's terms. Every table row, and every row in the
 state write-back buffer, carries a flag for a zero TIMEOUT, so G selects the
 effective timeout with no zero test behind its row select.
 
-``make synth-unit UNIT=isl_frer`` (slow corner, half of the period on
-each side of the ports) gives 392,457 cells and 43,720 flops with 96 macros,
-and the estimate misses 2,560 ps by 575 ps. Its latest path runs from
-``s_ev_data``, which that constraint times half a period late, into a V1
-timeout compare, and the next from V1's terms through V2's chain and row
-build into V2's row register (294 ps short). In the design the lane's output
-register drives the batch port, and the lane's registers drive the arrival
-and release ports. Diagnostic runs outside the make targets, with those ports
-and the hint ports timed as flop outputs, missed the period by 108 ps, 335 ps
-and, before the last change to the victim choice, 195 ps, each time in V2's
-chain and row build inside ``isl_frer_verdict``. In that last run the next
-path ran from the arrival port through the lookup into a row taken from the
-write-back buffer (144 ps short), which the last change shortens but no run
-has timed since. V2 therefore still needs a shorter chain or row build.
+``make synth-unit UNIT=isl_frer`` (slow corner, with the unit port delays of
+Islander-TSN Verification, section 3.4) gives 364,621 cells and 43,304
+flops with 96 macros. The estimate meets 2,560 ps with 80 ps to spare, and
+its latest path runs from stage G's registers into a V1 timeout compare. The
+path report, with longer wires and less repair, still misses by 407 ps, and
+all of its 100 worst endpoints are in V2's row register, on paths from the
+carried chain state through the six positions and the row build. Before the
+chain state was carried, the same target missed by 261 ps in the estimate
+and by 578 ps in the path report, both in V2. V2 therefore still needs a
+shorter chain or row build, or a split over two cycles, for the path report
+to meet the period.
 
 The timeout compares start from flops with their operands ready. Stage G
 forms the effective timeout of every slot's row (and of the command's row)

@@ -374,3 +374,38 @@ FRER verdicts.
      - minor
      - Not changed in the logic. The specification states the exception
      - Not tested. The unit testbench advances ``core_time`` by 0x2_8F5C in every cycle
+
+The following table lists the findings of the review of the timing changes:
+the chain state of the FRER batch ahead carried from its own V2 cycle, the
+event lane's keys and peak in flops, the sequencers' count update a cycle
+later and the staging macros' inputs behind a register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 10 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TM-01
+     - With the count update a cycle later, the remaining count subtracted the hits of the batch after the entry twice and the hits of the entry batch never, so a stage fired one match early or one late
+     - serious
+     - The register keeps today's lag: the remaining count is the registered entry threshold or the base, and the base register takes it less the last batch's hits in every cycle
+     - Change not built in this round. ``unit/trigger_seq`` has the stage thresholds of its random runs
+   * - TM-02
+     - A threshold selected a cycle after the entry by the registered stage and view reads a configuration that an adoption or a delayed apply changed at the end of the entry cycle
+     - serious
+     - The clamped thresholds of both views are copied into registers in every cycle, and the select reads the copies
+     - Change not built in this round
+   * - TM-03
+     - The V1 timeout compare from the lane batch port was the next miss of ``isl_frer`` alone, and halving the chain does not touch it
+     - moderate
+     - Not changed. With the chain state carried, the estimate of ``isl_frer`` alone meets the period with 80 ps to spare, and its latest path is a V1 timeout compare from stage G's registers. The path report's misses all lie in V2's chain and row build. The whole design, in which the lane's output register drives the port, has not been synthesized since
+     - ``make synth-unit UNIT=isl_frer``
+   * - TM-04
+     - With the batch ahead's chain state carried, the effective timeouts formed with the GLOBAL_TMO of the cycle before are no longer read
+     - minor
+     - Left in the RTL for this round. They feed only the compares of the batch ahead as successors, whose results nothing reads, and synthesis removes them. The design document says so
+     - ``unit/frer_verdict_global`` (GLOBAL_TMO writes between batches)
