@@ -169,7 +169,6 @@ module isl_evl_fifo #(
   reg     [     KW-1:0] third_key_reg;
   reg     [NEAR*KW-1:0] near_key;
   reg     [   3*KW-1:0] front_next;
-  reg     [        2:0] place;
   wire    [     AW-1:0] rd_ptr_second = rd_ptr_reg + {{(AW - 1) {1'b0}}, 1'b1};
   wire    [     AW-1:0] rd_ptr_fourth = rd_ptr_reg + {{(AW - 2) {1'b0}}, 2'd3};
   wire    [     AW-1:0] rd_ptr_fifth = rd_ptr_reg + {{(AW - 3) {1'b0}}, 3'd4};
@@ -191,8 +190,8 @@ module isl_evl_fifo #(
       end
     end
     for (n = 0; n < 3; n = n + 1) begin
-      place                = n[2:0] + {1'b0, pop_count};
-      front_next[n*KW+:KW] = near_key[place*KW+:KW];
+      front_next[n*KW+:KW] = pop_count[1] ? near_key[(n+2)*KW+:KW] :
+          pop_count[0] ? near_key[(n+1)*KW+:KW] : near_key[n*KW+:KW];
     end
   end
 
