@@ -328,8 +328,16 @@ starts at epoch 0 with offset 0.
 Staging holds 4,096 lines of 64 octets. Lines between ``stg_free_ptr`` and
 ``stg_commit_ptr`` (13-bit pointers with a wrap bit) are committed. The DMA
 reads a line with ``s_stg_rd_valid``, ``s_stg_rd_ready`` and its index, and the
-line returns on ``m_stg_rd_valid`` in request order without backpressure. The
-DMA advances ``stg_free_ptr`` as the line's W beat leaves.
+line returns on ``m_stg_rd_valid`` in request order without backpressure,
+three cycles after the request is taken. The DMA advances ``stg_free_ptr`` as
+the line's W beat leaves.
+
+The macros take their address, enables and write data from a register, so
+every read and write reaches them one cycle after it is decided and in the
+order of decision. A line is committed one cycle after its write is decided,
+and the DMA can decide a read of it one cycle later still, so the read always
+finds the written row. The DMA reserves a place in its line FIFO for every
+read it requests, so the added cycle of read latency needs no change there.
 
 Every host buffer occupies consecutive staging lines from its first line. The
 packer presents the buffer's close (``m_buf_*``) no later than it commits the
@@ -1194,6 +1202,14 @@ so ``c`` is at least ``r + 5``. Four hints of cycle ``r`` are looked up in
 ``c + 1``, at least ``r + 6``. The one cycle of slack takes one arrival read
 ahead of the hints. A command fetch never takes it, because it comes last.
 
+Each lane queue keeps the keys of its first three entries in flops, so that
+the release decision starts without a read of the queue's key array. At the
+end of each cycle the three are taken from the next five places after the
+pops, where places 3 and 4 are read from the array and the entry written in
+the same cycle replaces its place's copy. The queue's peak occupancy follows
+the count one cycle late, and a write of EVL_PEAKn takes the count of the
+next cycle, which is the occupancy after the change of the write's cycle.
+
 8.5 Verdict stages
 ------------------
 
@@ -1235,9 +1251,9 @@ and its predecessors, the following terms.
   argument (or GLOBAL_TMO for 0). Each compare sums three operands and forms
   only the carry out, so no 64-bit difference is built.
 
-Stage V2 runs the narrow chain in slot order over the batch ahead and then the
-batch. After each predecessor it carries the base, the origin, FILL, TAKE_ANY,
-the last passed time, TIMEOUT and whether the predecessor passed. A frame
+Stage V2 runs the narrow chain in slot order over the batch. After each
+position it carries the base, the origin, FILL, TAKE_ANY, the last passed
+time, TIMEOUT and whether the position passed. A frame
 taken by take-any, after a reset by the timeout or after a CLEAR, becomes the
 origin. For each slot V2 selects the terms of its base and origin and gives
 the case of section 20.3.3. A frame that advances the window counts a loss
@@ -1272,20 +1288,17 @@ seven-way select in front of V1's terms. Every table row, and every row in the
 state write-back buffer, carries a flag for a zero TIMEOUT, so G selects the
 effective timeout with no zero test behind its row select.
 
-``make synth-unit UNIT=isl_frer`` (slow corner, half of the period on
-each side of the ports) gives 392,457 cells and 43,720 flops with 96 macros,
-and the estimate misses 2,560 ps by 575 ps. Its latest path runs from
-``s_ev_data``, which that constraint times half a period late, into a V1
-timeout compare, and the next from V1's terms through V2's chain and row
-build into V2's row register (294 ps short). In the design the lane's output
-register drives the batch port, and the lane's registers drive the arrival
-and release ports. Diagnostic runs outside the make targets, with those ports
-and the hint ports timed as flop outputs, missed the period by 108 ps, 335 ps
-and, before the last change to the victim choice, 195 ps, each time in V2's
-chain and row build inside ``isl_frer_verdict``. In that last run the next
-path ran from the arrival port through the lookup into a row taken from the
-write-back buffer (144 ps short), which the last change shortens but no run
-has timed since. V2 therefore still needs a shorter chain or row build.
+``make synth-unit UNIT=isl_frer`` (slow corner, with the unit port delays of
+Islander-TSN Verification, section 3.4) gives 364,621 cells and 43,304
+flops with 96 macros. The estimate meets 2,560 ps with 80 ps to spare, and
+its latest path runs from stage G's registers into a V1 timeout compare. The
+path report, with longer wires and less repair, still misses by 407 ps, and
+all of its 100 worst endpoints are in V2's row register, on paths from the
+carried chain state through the six positions and the row build. Before the
+chain state was carried, the same target missed by 261 ps in the estimate
+and by 578 ps in the path report, both in V2. V2 therefore still needs a
+shorter chain or row build, or a split over two cycles, for the path report
+to meet the period.
 
 The timeout compares start from flops with their operands ready. Stage G
 forms the effective timeout of every slot's row (and of the command's row)
@@ -1299,13 +1312,25 @@ build the row, so no zero test follows V2's chain. The deadline itself
 (``LAST + T x 1,024``) is not formed in G, because G does not hold the frames'
 times, and a LAST forwarded from V2 would put a 64-bit add behind V2's chain.
 
+The batch ahead is not run through the chain again. In its own V2 cycle the
+chain state after each of its positions (TAKE_ANY, the CLEAR flag, the base,
+origin and last passed pointers, the timeout select and whether the position
+passed) is registered, and in the next cycle it stands for positions 0 to 5.
+The register is written in every cycle, so it always holds the batch that V1
+presents as the batch ahead. Position ``6 + n`` of a batch becomes position
+``n`` of the next. A pointer to ``R`` or to the batch before becomes a pointer
+to ``R``, because the next batch's row already holds that batch's rows, and a
+SET_TIMEOUT of the batch becomes the command ahead. The serial part of V2 then
+spans the six positions of the batch instead of twelve, and no cycle is
+added.
+
 Every effective timeout of a batch is formed with GLOBAL_TMO of the batch's
-G cycle. V1 runs the compares of the batch ahead again, because V2 runs that
-batch's chain again before the batch's own. G therefore forms each row's
-effective timeout twice, with GLOBAL_TMO of its own cycle and with that of
-the cycle before, and V1 takes the second for the positions of the batch
-ahead. A write of GLOBAL_TMO then applies to the batches that pass G from the
-next cycle on, and never judges one frame with two values.
+G cycle, and every frame is judged once, in its own V2 cycle, so a write of
+GLOBAL_TMO applies to the batches that pass G from the next cycle on. G still
+forms each row's effective timeout a second time with GLOBAL_TMO of the cycle
+before, for the compares of the batch ahead's positions as successors. Since
+the chain state of the batch ahead is carried, those compares are no longer
+read, and synthesis removes them with the second value.
 
 V1 forms its pair terms for every pair whatever the handles and uses them only
 where the handles match. A batch holds at most five slots and the batch ahead
