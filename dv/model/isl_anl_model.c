@@ -465,6 +465,30 @@ void anl_gate_sched_commit(anl_gate_sched_t *s, const anl_gate_list_t *list, dou
     place_swaps(s);
 }
 
+/* First linear instant at which the operational list leaves its normal
+   cycles for a change at E. An extended last cycle leaves them where its held
+   entry begins, E - r. */
+double anl_gate_sched_departure(const anl_gate_sched_t *s, double e_ns)
+{
+    const anl_gate_era_t *oper = &s->era[s->eras - 1];
+    double c0 = oper->list.cycle_ns;
+    double r;
+    if (!oper->list.running) return e_ns;
+    r = e_ns - oper->list.anchor_ns - floor((e_ns - oper->list.anchor_ns) / c0) * c0;
+    return r > oper->extension_ns ? e_ns : e_ns - r;
+}
+
+/* Commit outcome by the lead rule, for a COMMIT write whose core time lies
+   between two linear times */
+int anl_gate_sched_verdict(const anl_gate_sched_t *s, double e_ns, double write_from_ns,
+                           double write_to_ns, double margin_ns)
+{
+    double departure = anl_gate_sched_departure(s, e_ns);
+    if (departure - write_to_ns >= ANL_GATE_LEAD_NS + margin_ns) return ANL_GATE_ACCEPT;
+    if (departure - write_from_ns < ANL_GATE_LEAD_NS - margin_ns) return ANL_GATE_REFUSE;
+    return ANL_GATE_EITHER;
+}
+
 void anl_gate_sched_step(anl_gate_sched_t *s, double instant_ns, double offset_ns,
                          double request_ns)
 {

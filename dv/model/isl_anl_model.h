@@ -166,7 +166,15 @@ typedef struct {
     int      held;                  /* an end in the held entry of an extended last cycle */
 } anl_gate_result_t;
 
+#define ANL_GATE_LEAD_NS 16384.0
+#define ANL_GATE_REFUSE  0
+#define ANL_GATE_ACCEPT  1
+#define ANL_GATE_EITHER  2
+
 double   anl_gate_change_time(double base_ns, double change_ns, double cycle_ns);
+double   anl_gate_sched_departure(const anl_gate_sched_t *s, double e_ns);
+int      anl_gate_sched_verdict(const anl_gate_sched_t *s, double e_ns, double write_from_ns,
+                                double write_to_ns, double margin_ns);
 void     anl_gate_sched_reset(anl_gate_sched_t *s);
 void     anl_gate_sched_commit(anl_gate_sched_t *s, const anl_gate_list_t *list,
                                double extension_ns, double base_ns, double change_ns,

@@ -35,6 +35,11 @@
 #define ANL_PT_PREEMPTING 11
 #define ANL_PT_COUNTERS   12
 
+/* A commit this close to the gate lead may go either way. The testbench
+   knows the core time of the COMMIT write only to a few cycles, and the
+   linear time the design converts it with to the timestamp constant. */
+#define GATE_LEAD_MARGIN_NS 40.0
+
 /* Search window for records whose time is flagged unlocked */
 #define LOOSE_WINDOW_NS  2000.0
 
@@ -226,6 +231,24 @@ static int             pframe_orphan[PORTS];
 static int             anl_unknown[PORTS];
 static long            analysis_checked;
 static long            analysis_skipped;
+static long            frag_break_seen;
+
+/* ----------------------------------------------------------------------------
+ * Word positions of the mPackets, for the same-word rule and the starts
+ * received without data (section 5.2). Only bursts whose slot the testbench
+ * gives are followed.
+ * ------------------------------------------------------------------------- */
+typedef struct {
+    int       known;
+    long long start_slot;
+    long long end_slot;
+    int       without_data;
+    long long delivery_word;        /* first of the two delivery words */
+} rx_words_t;
+
+static rx_words_t rx_words[PORTS];
+static long long  burst_slot = -1;
+static long       without_data_seen;
 
 typedef struct {
     int    source;
@@ -370,6 +393,9 @@ void isl_model_init(int verbosity)
     memset(pt_gate_count, 0, sizeof pt_gate_count);
     anl_sid_clear();
     analysis_checked = analysis_skipped = 0;
+    frag_break_seen = 0;
+    memset(rx_words, 0, sizeof rx_words);
+    without_data_seen = 0;
     step_count = 0;
     core_resets = 0;
     errors = 0;
@@ -505,6 +531,21 @@ double isl_model_gate_change_time(double base_ns, double change_ns, double cycle
     return anl_gate_change_time(base_ns, change_ns, cycle_ns);
 }
 
+/* Outcome of a commit whose COMMIT write lay between two linear times:
+   0 refused, 1 accepted, 2 either, within the margin of the time scale */
+int isl_model_gate_verdict(int port, double base_ns, double change_ns, double cycle_ns,
+                           double write_from_ns, double write_to_ns)
+{
+    double e_ns = anl_gate_change_time(base_ns, change_ns, cycle_ns);
+    return anl_gate_sched_verdict(&gate_sched[port], e_ns, write_from_ns, write_to_ns,
+                                  GATE_LEAD_MARGIN_NS);
+}
+
+double isl_model_gate_departure(int port, double e_ns)
+{
+    return anl_gate_sched_departure(&gate_sched[port], e_ns);
+}
+
 /* GATE_CLOSE (0) and GATE_RESUME (1) decisions of checked continuations, and
    continuations whose gates could go either way (2) */
 int isl_model_pt_gate_count(int port, int which)
@@ -584,6 +625,44 @@ void isl_model_burst_begin(int port, double first_slot_fs, double slot_fs)
     burst_first_fs = first_slot_fs;
     burst_slot_fs = slot_fs;
     burst_count = 0;
+    burst_slot = -1;
+}
+
+void isl_model_burst_slot(long long slot) { burst_slot = slot; }
+
+/* A receive clock cut ends the open mPacket at the first slot of the first
+   new word after the clock returns */
+void isl_model_cut_end(int port, long long slot)
+{
+    rx_words[port].end_slot = slot;
+    rx_words[port].without_data = 0;
+}
+
+/* Whether the mPacket of the current burst is received without data, and
+   its word positions from then on */
+static int start_without_data(int port, int end_index)
+{
+    rx_words_t *w = &rx_words[port];
+    long long word = burst_slot / 8;
+    int without = 0;
+    long long delivery = word + 1;
+    if (burst_slot < 0) {
+        w->known = 0;
+        return 0;
+    }
+    if (w->known && w->without_data && word >= w->delivery_word &&
+        word <= w->delivery_word + 1) {
+        without = 1;
+        delivery = w->delivery_word + 2;
+    } else if (w->known && word == w->end_slot / 8 && w->end_slot % 8 >= w->start_slot % 8) {
+        without = 1;
+    }
+    w->known = 1;
+    w->start_slot = burst_slot;
+    w->end_slot = burst_slot + end_index;
+    w->without_data = without;
+    w->delivery_word = delivery;
+    return without;
 }
 
 void isl_model_burst_symbols(long long octets, int ctrl_mask, int count)
@@ -858,6 +937,16 @@ static void decode_mpacket(void)
         if (c[i]) rec->code_err = 1;
         data[data_len++] = s[i];
     }
+
+    /* A start received without data ends at once, and its octets up to the
+       next /T/ or /S/ are discarded */
+    if (start_without_data(burst_port, i)) {
+        data_len = 0;
+        rec->code_err = 1;
+        rec->giant = 0;
+        ended = 1;
+        without_data_seen++;
+    }
     rec->trunc = !ended;
     rec->wirelen = data_len;
     rec->caplen = data_len < ps->snap ? data_len : ps->snap;
@@ -973,6 +1062,7 @@ void isl_model_port_reset(int port, double assert_fs, double release_fs)
     ps->reset_release_fs[n] = release_fs;
     ps->open = 0;
     ps->adopted = 0;
+    rx_words[port].known = 0;
     anl_unknown[port] = 1;
     for (i = 0; i < q->count; i++)
         if (q->rec[i].state == ST_PENDING &&
@@ -1246,6 +1336,7 @@ static void check_frame_fields(const rec_head_t *h, exp_rec_t *rec)
         expect_eq("giant", FIELD(w2, 24, 24), rec->giant, rec);
         expect_eq("runt", FIELD(w2, 25, 25), rec->runt, rec);
         expect_eq("fragment break", FIELD(w2, 26, 26), rec->frag_break, rec);
+        if (rec->frag_break) frag_break_seen++;
         expect_eq("bad preamble", FIELD(w2, 27, 27), rec->bad_pre, rec);
         expect_eq("truncated", trunc_seen, rec->trunc, rec);
     }
@@ -1984,6 +2075,10 @@ double isl_model_stat(int which)
     case 12: return (double)builder_dropped;
     case 13: case 14: case 15: case 16: case 17: case 18: case 19: case 20: case 21:
         return (double)gate_stat[which - 13];
+    case 22: return (double)frag_break_seen;
+    case 23: return (double)analysis_checked;
+    case 24: return (double)analysis_skipped;
+    case 25: return (double)without_data_seen;
     default: return 0.0;
     }
 }

@@ -38,6 +38,11 @@ void     isl_model_gate_commit(int port, int entries, double cycle_ns, double ex
                                double armed_ns);
 void     isl_model_gate_step(double instant_ns, double offset_ns, double request_ns);
 double   isl_model_gate_change_time(double base_ns, double change_ns, double cycle_ns);
+void     isl_model_burst_slot(long long slot);
+void     isl_model_cut_end(int port, long long slot);
+int      isl_model_gate_verdict(int port, double base_ns, double change_ns, double cycle_ns,
+                                double write_from_ns, double write_to_ns);
+double   isl_model_gate_departure(int port, double e_ns);
 int      isl_model_pt_gate_count(int port, int which);
 void     isl_model_parse_class(int port, int value);
 void     isl_model_parse_ip_types(int port, int value);

@@ -37,6 +37,10 @@
     reg_write(gm_addr(port, `SW_ISL_GM_BASE_SEC_HI), 0);
   endtask
 
+  // Simulation times just before the COMMIT write and at its response
+  real gate_commit_from_fs;
+  real gate_commit_to_fs;
+
   // Change time, COMMIT, and STATUS once BUSY has cleared. REFUSED is
   // cleared first, so it tells of this commit alone.
   task automatic gate_go(int port, longint change, output int unsigned earlier,
@@ -46,7 +50,9 @@
     reg_write(gm_addr(port, `SW_ISL_GM_CHANGE_SEC_HI), 0);
     reg_write(gm_addr(port, `SW_ISL_GM_STATUS), `SW_ISL_GM_STATUS_REFUSED);
     reg_read(gm_addr(port, `SW_ISL_GM_STATUS), earlier);
+    gate_commit_from_fs = $realtime;
     reg_write(gm_addr(port, `SW_ISL_GM_COMMIT), `SW_ISL_GM_COMMIT_GO);
+    gate_commit_to_fs = $realtime;
     do begin
       repeat (20) @(posedge core_clk);
       reg_read(gm_addr(port, `SW_ISL_GM_STATUS), status);

@@ -24,6 +24,8 @@ module tb_top;
   import "DPI-C" function void isl_model_burst_begin(int port, real first_slot_fs, real slot_fs);
   import "DPI-C" function void isl_model_burst_symbols(longint octets, int ctrl_mask, int count);
   import "DPI-C" function int isl_model_burst_end();
+  import "DPI-C" function void isl_model_burst_slot(longint slot);
+  import "DPI-C" function void isl_model_cut_end(int port, longint slot);
   import "DPI-C" function void isl_model_port_reset(int port, real assert_fs, real release_fs);
   import "DPI-C" function void isl_model_core_reset(real assert_fs, real key_ns);
   import "DPI-C" function void isl_model_clock_stop(int port, real stop_fs, real start_fs);
@@ -360,6 +362,7 @@ module tb_top;
     pcs_queue(port, slot, octet, is_ctrl);
     if (monitor_on) note_sent(port, slot);
     isl_model_burst_begin(port, pcs_slot_time(port, slot), slot_fs);
+    isl_model_burst_slot(slot);
     for (int i = 0; i < octet.size(); i += 8) begin
       longint chunk = 0;
       int mask = 0;
@@ -1266,13 +1269,16 @@ module tb_top;
   endtask
 
   // A receive clock stops in mid-frame for 10 us, three times, so the core
-  // closes the mPacket as truncated. The idles after the clock returns end
-  // the cut frame, and every mPacket after the cut is recorded. The first
-  // /S/ after each cut is on the cut frame's own lane, four lanes after it
-  // and seven lanes after it.
+  // closes the mPacket as truncated. The cut frame has no /T/, and the first
+  // word after the clock returns ends it at lane 0, with the next /S/ in
+  // that word. With the cut frame's /S/ on lane 0 the same-word rule refuses
+  // that /S/, and its mPacket is recorded without data, once ending the cut
+  // frame itself and once after idles. With the cut frame on lane 5 it is
+  // received whole.
   task automatic test_clockloss();
     int cuts = 3;
-    int lane_after[3] = '{0, 4, 7};
+    int lane_cut[3] = '{0, 0, 5};
+    int lane_after[3] = '{0, 3, 2};
     default_clocks();
     bring_up();
     wait_locked(60000.0);
@@ -1280,12 +1286,16 @@ module tb_top;
     fork
       traffic_all(45000.0, 4'b1011);
       for (int cut = 0; cut < cuts; cut++) begin
+        byte unsigned frame[];
         longint slot;
-        longint next;
+        longint first_slot;
         real stop_fs;
         for (int n = 0; n < 20; n++) void'(send_express(2, 64 + 50 * n));
         while (pcs_backlog(2) != 0) @(posedge core_clk);
-        slot = send_express(2, 1518);
+        slot = ((pcs_next_free(2) + IFG_SLOTS + 7) / 8) * 8 + lane_cut[cut];
+        make_frame(1518, frame);
+        compose(MP_EXPRESS, 0, 0, frame, 0, frame.size(), 1'b1);
+        send_symbols(2, slot);
         while ($realtime < pcs_slot_time(2, slot) + 200.0e6) @(posedge core_clk);
         // Only the frame on the wire when the clock stops may be cut, so the
         // model excuses nothing that starts after the stop
@@ -1293,15 +1303,17 @@ module tb_top;
         isl_model_clock_stop(2, stop_fs, stop_fs);
         pcs_halt(2, 1);
         repeat (3906) @(posedge core_clk);
-        pcs_halt(2, 0);
-        $display("INFO port 2 clock stopped from %0.0f to %0.0f ns", stop_fs / 1.0e6,
-                 $realtime / 1.0e6);
 
-        next = pcs_next_free(2) + IFG_SLOTS;
-        next = send_express(2, 64, 0,
-                            IFG_SLOTS + int'((slot + lane_after[cut] - next) % 8 + 8) % 8);
-        $display("INFO cut frame /S/ on lane %0d, first /S/ after the cut on lane %0d", slot % 8,
-                 next % 8);
+        // The pins hold the last word before the stop until the first edge,
+        // and the word queued now follows it
+        pcs_halt(2, 0);
+        first_slot = (pcs_word_index(2) + 2) * 8;
+        isl_model_cut_end(2, first_slot);
+        make_frame(64, frame);
+        compose(MP_EXPRESS, 0, 0, frame, 0, frame.size(), 1'b1);
+        send_symbols(2, first_slot + lane_after[cut]);
+        $display("INFO port 2 clock stopped from %0.0f to %0.0f ns, cut frame /S/ on lane %0d, next /S/ on lane %0d of the first word",
+                 stop_fs / 1.0e6, $realtime / 1.0e6, slot % 8, lane_after[cut]);
         for (int n = 0; n < 20; n++) void'(send_express(2, 64 + 50 * n));
       end
     join
@@ -1312,6 +1324,8 @@ module tb_top;
       check(value == cuts, $sformatf("BLD_TRUNCATED(2) is %0d after %0d clock stops", value, cuts));
     end
     check(isl_model_stat(7) == cuts, $sformatf("%0.0f truncated records", isl_model_stat(7)));
+    check(isl_model_stat(25) == 2, $sformatf("%0.0f starts received without data after the cuts, expected 2",
+                                             isl_model_stat(25)));
     finish_test(1000);
   endtask
 
@@ -2006,11 +2020,15 @@ module tb_top;
       "gate_change":  test_gate_change();
       "gate_step":    test_gate_step();
       "gate_late_base": test_gate_late_base();
+      "gate_late_accept": test_gate_late_accept();
       "fragwrap":     test_fragwrap();
+      "hidden_start": test_hidden_start();
       "modes":        test_modes();
       "dropend":      test_dropend();
       "dropmix":      test_dropmix();
       "dropwire":     test_dropwire();
+      "dropstall":    test_dropstall();
+      "axierr_markers": test_axierr_markers();
       "reset_open":   test_reset_open();
       "preempt_errors": test_preempt_errors();
       default:      $fatal(1, "unknown test %s", test_name);

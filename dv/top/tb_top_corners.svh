@@ -6,6 +6,11 @@
 
   localparam int TRACKER_COUNTERS = 12;
 
+  // Model statistics (isl_model_stat)
+  localparam int MSTAT_FRAG_BREAK  = 22;
+  localparam int MSTAT_ANL_CHECKED = 23;
+  localparam int MSTAT_ANL_SKIPPED = 24;
+
   // ---------------------------------------------------------------------------
   // Fragment runs
   // ---------------------------------------------------------------------------
@@ -31,11 +36,13 @@
     frame_number[port] = (frame_number[port] + 1) & 3;
   endfunction
 
+  // Fragment runs of the rounds: fragments, and the one left out
+  localparam int FRAGMENT_PLAN[5][2] = '{'{6, -1}, '{7, 5}, '{7, 4}, '{8, -1}, '{7, 6}};
+
   // Fragment counts wrapping from 3 to 0, with and without a continuation
   // missing on either side of the wrap, between line-rate traffic
   task automatic fragment_rounds(int port, int rounds);
-    // fragments, left out
-    int plan[5][2] = '{'{6, -1}, '{7, 5}, '{7, 4}, '{8, -1}, '{7, 6}};
+    int plan[5][2] = FRAGMENT_PLAN;
     for (int n = 0; n < rounds; n++) begin
       int pick = (n + port) % 5;
       repeat ($urandom_range(200, 600)) @(posedge core_clk);
@@ -48,6 +55,7 @@
 
   task automatic test_fragwrap();
     int rounds = 10;
+    int breaks = 0;
     void'($value$plusargs("rounds=%d", rounds));
     default_clocks();
     bring_up();
@@ -81,6 +89,113 @@
         for (int p = 0; p < PORTS; p++) text = {text, $sformatf(" %0d", isl_model_tracker_count(p, shown[i]))};
       $display("MEASURE fragwrap: FRAG_COUNT, ASSEMBLED and ABANDONED by port:%s", text);
     end
+
+    // A continuation left out breaks the count, and with it the mCRC chain,
+    // so every later continuation of the frame has FRAG_BREAK
+    for (int p = 0; p < PORTS; p++)
+      for (int n = 0; n < rounds; n++) begin
+        int pick = (n + p) % 5;
+        if (FRAGMENT_PLAN[pick][1] >= 0) breaks += FRAGMENT_PLAN[pick][0] - 1 - FRAGMENT_PLAN[pick][1];
+      end
+    check(isl_model_stat(MSTAT_FRAG_BREAK) == breaks,
+          $sformatf("%0.0f records with FRAG_BREAK, %0d continuations after a missing one",
+                    isl_model_stat(MSTAT_FRAG_BREAK), breaks));
+    check(isl_model_stat(MSTAT_ANL_SKIPPED) == 0,
+          $sformatf("tracker fields of %0.0f records not checked", isl_model_stat(MSTAT_ANL_SKIPPED)));
+    check(isl_model_stat(MSTAT_ANL_CHECKED) == isl_model_stat(1),
+          $sformatf("tracker fields checked on %0.0f of %0.0f frame records",
+                    isl_model_stat(MSTAT_ANL_CHECKED), isl_model_stat(1)));
+    check_no_drops();
+    finish_test(2000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Starts received without data
+  // ---------------------------------------------------------------------------
+  localparam int MSTAT_WITHOUT_DATA = 25;
+
+  // Express mPacket of a few random data octets and its check octets
+  function automatic void compose_short(int octets);
+    byte unsigned frame[] = new[octets];
+    foreach (frame[i]) frame[i] = byte'($urandom);
+    compose(MP_EXPRESS, 0, 0, frame, 0, octets, 1'b1);
+  endfunction
+
+  // A 64-octet frame A from lane 0 of a word, so its /T/ is on lane 0 nine
+  // words on, and in that word the /S/ of a short mPacket B, which the
+  // same-word rule refuses. The /S/ of C follows in the first or second word
+  // after B's, and a frame D starts after C's delivery words.
+  function automatic void send_hidden_start(int port, int word_after, bit short_c);
+    byte unsigned frame[];
+    longint word_a = (pcs_next_free(port) + IFG_SLOTS + 7) / 8;
+    longint word_b = word_a + 9;
+    longint slot_b;
+    longint end_b;
+    longint lowest;
+    longint slot_c;
+    int octets_b;
+
+    make_frame(64, frame);
+    compose(MP_EXPRESS, 0, 0, frame, 0, frame.size(), 1'b1);
+    send_symbols(port, 8 * word_a);
+
+    // B ends in time for C's word
+    do begin
+      slot_b = 8 * word_b + $urandom_range(1, 7);
+      octets_b = $urandom_range(0, 3);
+      end_b = slot_b + 12 + octets_b;
+      lowest = end_b + 1 > 8 * (word_b + word_after) ? end_b + 1 : 8 * (word_b + word_after);
+    end while (lowest > 8 * (word_b + word_after) + 7);
+    compose_short(octets_b);
+    send_symbols(port, slot_b);
+
+    slot_c = $urandom_range(int'(lowest - 8 * (word_b + word_after)), 7) +
+             8 * (word_b + word_after);
+    if (short_c) begin
+      compose_short($urandom_range(0, 8));
+    end else begin
+      make_frame($urandom_range(64, 300), frame);
+      compose(MP_EXPRESS, 0, 0, frame, 0, frame.size(), 1'b1);
+    end
+    send_symbols(port, slot_c);
+
+    make_frame($urandom_range(64, 200), frame);
+    compose(MP_EXPRESS, 0, 0, frame, 0, frame.size(), 1'b1);
+    send_symbols(port, pcs_next_free(port) + IFG_SLOTS > 8 * (word_b + 5) ?
+                       pcs_next_free(port) + IFG_SLOTS : 8 * (word_b + 5));
+  endfunction
+
+  task automatic hidden_start_rounds(int port, int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      repeat ($urandom_range(200, 600)) @(posedge core_clk);
+      hold_traffic[port] = 1;
+      while (pcs_backlog(port) > 2) @(posedge core_clk);
+      send_hidden_start(port, 1 + n % 2, n % 4 < 2);
+      hold_traffic[port] = 0;
+    end
+  endtask
+
+  // Every combination of C's word and length on every port between
+  // line-rate traffic. B and C are each recorded with length 0 and a code
+  // error, and D with its data.
+  task automatic test_hidden_start();
+    int rounds = 8;
+    void'($value$plusargs("rounds=%d", rounds));
+    default_clocks();
+    bring_up();
+    wait_locked(60000.0);
+    fork
+      traffic_all(25000.0, 4'b1111);
+      hidden_start_rounds(0, rounds);
+      hidden_start_rounds(1, rounds);
+      hidden_start_rounds(2, rounds);
+      hidden_start_rounds(3, rounds);
+    join
+    drain();
+    check(isl_model_stat(MSTAT_WITHOUT_DATA) == 2 * rounds * PORTS,
+          $sformatf("%0.0f starts received without data, %0d sent",
+                    isl_model_stat(MSTAT_WITHOUT_DATA), 2 * rounds * PORTS));
+    check_no_drops();
     finish_test(2000);
   endtask
 
@@ -221,24 +336,62 @@
     finish_test(1000);
   endtask
 
-  // The same storm with 64-octet frames among the line events, so that the
-  // builder markers dropped in staging count non-zero WIRELEN. Every frame has
-  // WIRELEN 64 and LEN 96 at the snap length of 128, and every line event
-  // WIRELEN 0 and LEN 32. The frames and line events that never reached the
-  // ring were dropped either by the packer, counting their LEN, or by a
-  // builder whose marker was then dropped, counting their WIRELEN. The
-  // builder counters give how many frames the second group holds.
-  task automatic test_dropwire();
+  // The records and octets that builder markers missing from the ring stood
+  // for, split from the packer's own drops. Every frame has WIRELEN 64 and
+  // LEN 96 at the snap length of 128, and every line event WIRELEN 0 and LEN
+  // 32. The frames and line events that never reached the ring were dropped
+  // either by the packer, counting their LEN, or by a builder whose marker
+  // was then lost, counting their WIRELEN. The builder counters give how many
+  // frames the second group holds. PK_DROPS and PK_DROP_OCTETS must count
+  // both groups, and equal what the packer's markers in the ring count.
+  task automatic check_hidden_markers(output real hidden_records, output real hidden_frames);
     int unsigned value;
     int unsigned builder_drops = 0;
     int unsigned builder_octets = 0;
-    real until_fs;
-    real hidden_records;
     real hidden_octets;
-    real hidden_frames;
     real own_frames;
     real own_lines;
     real expected;
+    for (int p = 0; p < PORTS; p++) begin
+      reg_read(`SW_ISL_BLD_CNT(p, `SW_ISL_BLD_CNT_DROPS), value);
+      builder_drops += value;
+      reg_read(`SW_ISL_BLD_CNT(p, `SW_ISL_BLD_CNT_DROP_OCTETS), value);
+      builder_octets += value;
+    end
+    hidden_records = real'(builder_drops) - isl_model_stat(12);
+    hidden_octets = real'(builder_octets) - isl_model_builder_octets();
+    hidden_frames = hidden_octets / 64.0;
+    own_frames = isl_model_unseen(0) - hidden_frames;
+    own_lines = isl_model_unseen(1) - (hidden_records - hidden_frames);
+    $display("MEASURE %s: %0d records and %0d octets dropped by the builders, %0.0f records (%0.0f frames) in builder markers in the ring, %0.0f records and %0.0f octets in builder markers lost, %0.0f frames and %0.0f line events dropped by the packer",
+             test_name, builder_drops, builder_octets, isl_model_stat(12),
+             isl_model_builder_octets() / 64.0, hidden_records, hidden_octets, own_frames,
+             own_lines);
+    check(hidden_octets >= 0.0 && hidden_frames == real'(longint'(hidden_frames)),
+          $sformatf("octets of the lost builder markers %0.0f, not a multiple of 64",
+                    hidden_octets));
+    check(hidden_records >= hidden_frames && own_frames >= 0.0 && own_lines >= 0.0,
+          $sformatf("records unseen in the ring (%0.0f frames, %0.0f line events) do not cover the lost builder markers",
+                    isl_model_unseen(0), isl_model_unseen(1)));
+
+    reg_read(`SW_ISL_PK_DROPS, value);
+    expected = own_frames + own_lines + hidden_records;
+    check(value == expected && value == isl_model_stat(2) - isl_model_stat(12),
+          $sformatf("PK_DROPS %0d, expected %0.0f, packer markers count %0.0f", value, expected,
+                    isl_model_stat(2) - isl_model_stat(12)));
+    reg_read(`SW_ISL_PK_DROP_OCTETS, value);
+    expected = 96.0 * own_frames + 32.0 * own_lines + hidden_octets;
+    check(value == expected && value == isl_model_marker_octets(),
+          $sformatf("PK_DROP_OCTETS %0d, expected %0.0f, packer markers hold %0.0f", value,
+                    expected, isl_model_marker_octets()));
+  endtask
+
+  // The storm of test-top-dropmix with a 64-octet frame as every 16th item,
+  // so that the builder markers dropped in staging count frames
+  task automatic test_dropwire();
+    real until_fs;
+    real hidden_records;
+    real hidden_frames;
     default_clocks();
     bring_up();
     isl_model_builder_markers_dropped(1);
@@ -260,38 +413,87 @@
     u_mem.accept_percent = 80;
     u_mem.aw_accept_percent = 80;
     drain();
+    check_hidden_markers(hidden_records, hidden_frames);
+    check(hidden_frames > 0.0, "no builder marker that counted frames was dropped in staging");
+    finish_test(1000);
+  endtask
 
-    // Builder drops not shown by a builder marker in the ring
-    for (int p = 0; p < PORTS; p++) begin
-      reg_read(`SW_ISL_BLD_CNT(p, `SW_ISL_BLD_CNT_DROPS), value);
-      builder_drops += value;
-      reg_read(`SW_ISL_BLD_CNT(p, `SW_ISL_BLD_CNT_DROP_OCTETS), value);
-      builder_octets += value;
-    end
-    hidden_records = real'(builder_drops) - isl_model_stat(12);
-    hidden_octets = real'(builder_octets) - isl_model_builder_octets();
-    hidden_frames = hidden_octets / 64.0;
-    own_frames = isl_model_unseen(0) - hidden_frames;
-    own_lines = isl_model_unseen(1) - (hidden_records - hidden_frames);
-    $display("MEASURE dropwire: %0d records and %0d octets dropped by the builders, %0.0f records and %0.0f octets of them in builder markers dropped in staging, %0.0f frames and %0.0f line events dropped by the packer",
-             builder_drops, builder_octets, hidden_records, hidden_octets, own_frames, own_lines);
-    check(hidden_frames > 0.0 && hidden_frames == real'(longint'(hidden_frames)),
-          $sformatf("octets of the dropped builder markers %0.0f, not a positive multiple of 64",
-                    hidden_octets));
-    check(hidden_records >= hidden_frames && own_frames >= 0.0 && own_lines >= 0.0,
-          $sformatf("records unseen in the ring (%0.0f frames, %0.0f line events) do not cover the dropped builder markers",
-                    isl_model_unseen(0), isl_model_unseen(1)));
+  // The storm with frames while the host memory runs, stopped for 25.6 us
+  // in its middle as in the stall test. Builder markers before and after the
+  // stop reach the ring and are checked alone, and those placed while
+  // staging is full are dropped with the records around them.
+  task automatic test_dropstall();
+    real until_fs;
+    real hidden_records;
+    real hidden_frames;
+    default_clocks();
+    bring_up();
+    isl_model_builder_markers_dropped(1);
+    wait_locked(60000.0);
 
-    reg_read(`SW_ISL_PK_DROPS, value);
-    expected = own_frames + own_lines + hidden_records;
-    check(value == expected && value == isl_model_stat(2) - isl_model_stat(12),
-          $sformatf("PK_DROPS %0d, expected %0.0f, packer markers count %0.0f", value, expected,
-                    isl_model_stat(2) - isl_model_stat(12)));
-    reg_read(`SW_ISL_PK_DROP_OCTETS, value);
-    expected = 96.0 * own_frames + 32.0 * own_lines + hidden_octets;
-    check(value == expected && value == isl_model_marker_octets(),
-          $sformatf("PK_DROP_OCTETS %0d, expected %0.0f, packer markers hold %0.0f", value,
-                    expected, isl_model_marker_octets()));
+    for (int p = 0; p < PORTS; p++) void'(send_express(p, 64));
+    repeat (400) @(posedge core_clk);
+
+    until_fs = $realtime + 40000.0e6;
+    fork
+      line_storm(0, until_fs, 16);
+      line_storm(1, until_fs, 16);
+      line_storm(2, until_fs, 16);
+      line_storm(3, until_fs, 16);
+      begin
+        repeat (2000) @(posedge core_clk);
+        u_mem.accept_percent = 0;
+        $display("INFO host memory stopped at %0.0f ns", $realtime / 1.0e6);
+        repeat (10000) @(posedge core_clk);
+        u_mem.accept_percent = 80;
+        $display("INFO host memory resumed at %0.0f ns", $realtime / 1.0e6);
+      end
+    join
+    drain();
+    check_hidden_markers(hidden_records, hidden_frames);
+    check(isl_model_builder_octets() > 0.0, "no builder marker in the ring counted a frame");
+    check(hidden_frames > 0.0, "no builder marker that counted frames was dropped in staging");
+    finish_test(1000);
+  endtask
+
+  // An error response on a data burst in the middle of the storm with
+  // frames, while the host memory runs. The buffers lost to the error hold
+  // builder markers, and the DMA error marker must count the records and
+  // octets they stood for.
+  task automatic test_axierr_markers();
+    real until_fs;
+    real hidden_records;
+    real hidden_frames;
+    default_clocks();
+    bring_up();
+    isl_model_builder_markers_dropped(1);
+    wait_locked(60000.0);
+
+    for (int p = 0; p < PORTS; p++) void'(send_express(p, 64));
+    repeat (400) @(posedge core_clk);
+
+    // The builders fall behind about 15 us into the storm, and their markers
+    // reach staging every few hundred ns from about 30 us on, behind the
+    // record lane's backlog
+    until_fs = $realtime + 40000.0e6;
+    fork
+      line_storm(0, until_fs, 16);
+      line_storm(1, until_fs, 16);
+      line_storm(2, until_fs, 16);
+      line_storm(3, until_fs, 16);
+      begin
+        repeat (14000) @(posedge core_clk);
+        u_mem.error_burst = u_mem.bursts_by_id[0] + 4;
+      end
+    join
+    drain();
+    check(u_mem.errors_sent == 1, $sformatf("%0d error responses sent", u_mem.errors_sent));
+    check(buffers_error == 1, $sformatf("%0d error completions", buffers_error));
+    check(restarts == 1, $sformatf("%0d restarts", restarts));
+    check(markers_after_restart == 1, "no drop marker first after the restart");
+    check_hidden_markers(hidden_records, hidden_frames);
+    check(hidden_records > 0.0, "no builder marker was lost to the error");
+    check(hidden_frames > 0.0, "no builder marker lost to the error counted a frame");
     finish_test(1000);
   endtask
 

@@ -12,6 +12,10 @@
                                                    real request_ns);
   import "DPI-C" function real isl_model_gate_change_time(real base_ns, real change_ns,
                                                           real cycle_ns);
+  import "DPI-C" function int isl_model_gate_verdict(int port, real base_ns, real change_ns,
+                                                     real cycle_ns, real write_from_ns,
+                                                     real write_to_ns);
+  import "DPI-C" function real isl_model_gate_departure(int port, real e_ns);
   import "DPI-C" function int isl_model_pt_gate_count(int port, int which);
   import "DPI-C" function void isl_model_parse_class(int port, int value);
   import "DPI-C" function void isl_model_parse_ip_types(int port, int value);
@@ -46,6 +50,10 @@
 
   function automatic real fs_of_mono(real mono_ns);
     return core_release_fs + mono_ns * 1.0e6;
+  endfunction
+
+  function automatic real linear_of_fs(real t_fs);
+    return (t_fs - core_release_fs) / 1.0e6 + real'(gate_offset_ns);
   endfunction
 
   // Step by delta_ns, lead_ns ahead, with the instant given exactly to the
@@ -133,23 +141,43 @@
     list.base = base;
   endfunction
 
+  // Outcome a test asks of a commit. GATE_BY_RULE leaves it to the model's
+  // lead rule, which the other two must agree with.
+  localparam int GATE_REFUSE  = 0;
+  localparam int GATE_ACCEPT  = 1;
+  localparam int GATE_BY_RULE = 2;
+  localparam int GATE_EITHER  = 2;
+
+  // From the call of gate_commit to its COMMIT write
+  localparam longint GATE_WRITE_NS = 40;
+
   // Commit with change time T; accepted tells the result, and the model
   // takes the list only then
-  task automatic gate_commit(int port, gate_list_t list, longint change, bit expect_accept,
+  task automatic gate_commit(int port, gate_list_t list, longint change, int expected,
                              output bit accepted);
     int unsigned earlier;
     int unsigned value;
     int unsigned high;
+    int verdict;
+    real departure;
     real commit_ns = mono_now_ns();
     longint expected_e = longint'(isl_model_gate_change_time(real'(list.base), real'(change),
                                                              real'(list.cycle)));
+    departure = isl_model_gate_departure(port, real'(expected_e));
     gate_go(port, change, earlier, value);
+    verdict = isl_model_gate_verdict(port, real'(list.base), real'(change), real'(list.cycle),
+                                     linear_of_fs(gate_commit_from_fs),
+                                     linear_of_fs(gate_commit_to_fs));
     check((earlier & (`SW_ISL_GM_STATUS_PENDING | `SW_ISL_GM_STATUS_REFUSED)) == 0,
           $sformatf("port %0d: STATUS %h before a commit", port, earlier));
+    check(expected == GATE_BY_RULE || verdict == expected,
+          $sformatf("port %0d: the lead rule gives outcome %0d to a commit the test meant as %0d (departure %0.0f ns after the write)",
+                    port, verdict, expected, departure - linear_of_fs(gate_commit_to_fs)));
     accepted = !(value & `SW_ISL_GM_STATUS_REFUSED);
-    check(accepted == expect_accept && accepted == ((value & `SW_ISL_GM_STATUS_PENDING) != 0),
-          $sformatf("port %0d: commit with change time %0d ns (E %0d ns, %0.0f ns after the write) gave STATUS %h",
-                    port, change, expected_e, real'(expected_e - gate_offset_ns) - commit_ns,
+    check((verdict == GATE_EITHER || accepted == verdict) &&
+          accepted == ((value & `SW_ISL_GM_STATUS_PENDING) != 0),
+          $sformatf("port %0d: commit with change time %0d ns (E %0d ns, old list departs %0.0f ns after the write) gave STATUS %h",
+                    port, change, expected_e, departure - linear_of_fs(gate_commit_to_fs),
                     value));
     if (!accepted) begin
       check(`SW_ISL_GM_STATUS_REFUSALS(value) == 1,
@@ -224,7 +252,7 @@
       gate_write_base(p, list.base);
       $display("INFO port %0d: gate list of %0d entries, cycle %0d ns, extension %0d ns, base %0d ns, change time %0d ns",
                p, list.entries, list.cycle, list.extension, list.base, change);
-      gate_commit(p, list, change, 1'b1, accepted);
+      gate_commit(p, list, change, GATE_BY_RULE, accepted);
     end
   endtask
 
@@ -368,6 +396,24 @@
     wait_locked(60000.0);
   endtask
 
+  // Change time at least lead_ns ahead for a list of cycle 2,000 ns from
+  // base, late enough that every port's operational list departs from its
+  // cycles a margin after the lead, so the commits on every port are
+  // accepted
+  function automatic longint gate_change_clear(int unsigned lead_ns, longint base);
+    longint change = gate_change_ahead(lead_ns);
+    for (int tries = 0; tries < 100; tries++) begin
+      bit clear = 1'b1;
+      real e_ns = isl_model_gate_change_time(real'(base), real'(change), 2000.0);
+      for (int p = 0; p < PORTS; p++)
+        if (isl_model_gate_departure(p, e_ns) < real'(linear_now_ns()) + 16384.0 + 8000.0)
+          clear = 1'b0;
+      if (clear) return change;
+      change += 2000;
+    end
+    $fatal(1, "no change time found that every port's list leaves room for");
+  endfunction
+
   // List on every port from the change time T, base and cycle as given
   task automatic gate_fixed_all(int gates[], int unsigned interval[], longint base,
                                 int unsigned extension, longint change);
@@ -377,7 +423,7 @@
       gate_fixed_list(list, 2000, gates, interval, base);
       list.extension = extension;
       gate_write(p, list);
-      gate_commit(p, list, change, 1'b1, accepted);
+      gate_commit(p, list, change, GATE_ACCEPT, accepted);
     end
   endtask
 
@@ -408,7 +454,7 @@
     for (int p = 0; p < PORTS; p++) begin
       gate_fixed_list(list, 2000, gates_a, ivl_a, 0);
       gate_write(p, list);
-      gate_commit(p, list, gate_change_ahead(6000), 1'b0, accepted);
+      gate_commit(p, list, gate_change_ahead(6000), GATE_REFUSE, accepted);
     end
     traffic_all(8000.0, 4'b1111);
     for (int p = 0; p < PORTS; p++) begin
@@ -422,7 +468,7 @@
       gate_write(p, lists[p]);
       change = gate_aim(lists[p], gate_change_ahead(25000));
       gate_write_base(p, lists[p].base);
-      gate_commit(p, lists[p], change, 1'b1, accepted);
+      gate_commit(p, lists[p], change, GATE_ACCEPT, accepted);
     end
     for (int p = 0; p < PORTS; p++) begin
       int unsigned gates;
@@ -445,8 +491,10 @@
     gate_wait_swaps();
 
     // An extended last cycle: list E with an extension of 1,500 ns, then a
-    // change 1,000 ns into its cycle, which holds entry 1 from S + 2,000 to E
-    gate_fixed_all(gates_e, ivl_e, 0, 1500, gate_change_ahead(20000));
+    // change 1,000 ns into its cycle, which holds entry 1 from S + 2,000 to E.
+    // The random lists before it may hold an entry of their own long before
+    // E, so its change time is placed where none does inside the lead.
+    gate_fixed_all(gates_e, ivl_e, 0, 1500, gate_change_clear(20000, 0));
     gate_wait_swaps();
     gate_fixed_all(gates_a, ivl_a, 1000, 0, gate_change_ahead(20000));
     traffic_all(23000.0, 4'b1111);
@@ -527,12 +575,16 @@
   // A long list on port 3 whose base time is its change time, given ahead of
   // it, with a long extension, then a one-entry list committed under traffic.
   // The second change falls in the long list's first cycle with r below the
-  // extension, so its extended last cycle would start before that commit.
+  // extension, so the held entry of its extended last cycle would start
+  // before that commit, and the commit is refused. The long list must then
+  // run its normal cycles on every record.
   task automatic test_gate_late_base();
     gate_list_t list;
+    gate_list_t case_list;
     string path;
     int unsigned lead;
     longint change;
+    longint case_e;
     bit accepted;
     if (!$value$plusargs("gate_list=%s", path)) path = "dv/tests/cases/gate_late_base.txt";
     gate_change_setup();
@@ -542,16 +594,18 @@
     for (int p = 0; p < PORTS - 1; p++) begin
       gate_fixed_list(list, 2000, gates_a, ivl_a, 0);
       gate_write(p, list);
-      gate_commit(p, list, gate_change_ahead(20000), 1'b1, accepted);
+      gate_commit(p, list, gate_change_ahead(20000), GATE_ACCEPT, accepted);
     end
-    gate_read_list(path, list, lead);
-    gate_write(PORTS - 1, list);
-    list.base = gate_change_ahead(20000);
-    change = list.base - lead;
-    gate_write_base(PORTS - 1, list.base);
+    gate_read_list(path, case_list, lead);
+    gate_write(PORTS - 1, case_list);
+    case_list.base = gate_change_ahead(20000);
+    change = case_list.base - lead;
+    case_e = case_list.base;
+    gate_write_base(PORTS - 1, case_list.base);
     $display("INFO port %0d: gate list of %0d entries, cycle %0d ns, extension %0d ns, base %0d ns, change time %0d ns",
-             PORTS - 1, list.entries, list.cycle, list.extension, list.base, change);
-    gate_commit(PORTS - 1, list, change, 1'b1, accepted);
+             PORTS - 1, case_list.entries, case_list.cycle, case_list.extension, case_list.base,
+             change);
+    gate_commit(PORTS - 1, case_list, change, GATE_ACCEPT, accepted);
     gate_wait_swaps();
 
     fork
@@ -564,13 +618,68 @@
         change = gate_change_ahead(25000);
         $display("INFO port %0d: gate list of 1 entries, cycle 5550 ns, extension 710 ns, base 3555 ns, change time %0d ns",
                  PORTS - 1, change);
-        gate_commit(PORTS - 1, list, change, 1'b1, accepted);
+        gate_commit(PORTS - 1, list, change, GATE_REFUSE, accepted);
       end
     join
     drain();
+    gate_check_oper(PORTS - 1, case_list, case_e);
     gate_report();
     check(isl_model_stat(GSTAT_CHECKED) > 1000, "fewer than 1,000 records with gate bits checked");
     check(isl_model_stat(GSTAT_FIRST_OFF) > 0, "no frame started in a closed gate");
+    check(isl_model_stat(GSTAT_HELD) == 0, $sformatf("%0.0f records in a held entry after a refusal",
+                                                    isl_model_stat(GSTAT_HELD)));
+    check_gate_counters();
+    check_no_drops();
+    finish_test(2000);
+  endtask
+
+  // Commit list E on a port at a change time r = 1,000 ns after the start of
+  // an old cycle, so that the hold of the extended last cycle starts at that
+  // cycle start. The COMMIT write is timed to leave lead_ns before the hold.
+  // The list's cycles start at multiples of 2,000 ns.
+  task automatic gate_commit_before_hold(int port, longint lead_ns, int expected,
+                                         output longint e_ns);
+    gate_list_t list;
+    longint hold;
+    bit accepted;
+    hold = ((linear_now_ns() + 16384 + lead_ns + 1000) / 2000 + 1) * 2000;
+    e_ns = hold + 1000;
+    gate_fixed_list(list, 2000, gates_e, ivl_e, e_ns);
+    gate_write(port, list);
+    while (linear_now_ns() < hold - 16384 - lead_ns - GATE_WRITE_NS) @(posedge core_clk);
+    gate_commit(port, list, e_ns - 500, expected, accepted);
+    $display("INFO port %0d: hold from %0d ns, change time %0d ns, COMMIT written %0.0f ns ahead of the hold, %s",
+             port, hold, e_ns, real'(hold) - linear_of_fs(gate_commit_to_fs),
+             accepted ? "accepted" : "refused");
+  endtask
+
+  // List A with an extension of 1,800 ns on every port. Each port first asks
+  // for a change whose hold would start 300 ns inside the lead, which is
+  // refused, and then for one whose hold starts 200 to 1,400 ns after it,
+  // which is accepted. Every record through each hold is checked.
+  task automatic test_gate_late_accept();
+    gate_list_t list;
+    longint e_ns[PORTS];
+    gate_change_setup();
+    gate_fixed_all(gates_a, ivl_a, 0, 1800, gate_change_ahead(20000));
+    gate_wait_swaps();
+
+    fork
+      traffic_all(45000.0, 4'b1111);
+      for (int p = 0; p < PORTS; p++) begin
+        gate_commit_before_hold(p, -300, GATE_REFUSE, e_ns[p]);
+        gate_commit_before_hold(p, 200 + 400 * p, GATE_ACCEPT, e_ns[p]);
+      end
+    join
+    drain();
+    for (int p = 0; p < PORTS; p++) begin
+      gate_fixed_list(list, 2000, gates_e, ivl_e, e_ns[p]);
+      gate_check_oper(p, list, e_ns[p]);
+    end
+    gate_report();
+    check(isl_model_stat(GSTAT_CHECKED) > 1000, "fewer than 1,000 records with gate bits checked");
+    check(isl_model_stat(GSTAT_HELD) > 0, "no frame in the held entry of an extended cycle");
+    check(isl_model_stat(GSTAT_RELOADED) > 0, "no record spans a change");
     check_gate_counters();
     check_no_drops();
     finish_test(2000);

@@ -26,6 +26,8 @@
   bit  mode_traffic_stop;
   int  mode_role[PORTS];
   int  mode_pair[PORTS];
+  int  mode_preempt[PORTS];
+  int  mode_method[PORTS];
 
   function automatic real mode_now_ns();
     return ($realtime - core_release_fs) / 1.0e6;
@@ -158,7 +160,8 @@
   endfunction
 
   // New roles, preemption handling, snap, filter and stream method on every
-  // port, applied at a key 10 us ahead of the traffic
+  // port, applied at a key 10 us ahead of the traffic. Every switch changes
+  // each port's role, preemption handling and stream method.
   task automatic mode_switch(int step);
     int unsigned value;
     longint key;
@@ -182,13 +185,15 @@
     // The model learns the new settings before any burst can be queued past
     // the key
     for (int p = 0; p < PORTS; p++) begin
-      preempt[p] = $urandom_range(0, 2) != 0;
+      preempt[p] = !mode_preempt[p];
       snap[p] = $urandom_range(0, 2) == 0 ? $urandom_range(1, 400) : 128;
       filter_en[p] = $urandom_range(0, 3) == 0;
       filter_mask[p] = $urandom_range(1, 15);
-      method[p] = $urandom_range(0, 3);
-      mode_role[p] = $urandom_range(0, 3);
+      method[p] = (mode_method[p] + $urandom_range(1, 3)) % 4;
+      mode_role[p] = (mode_role[p] + $urandom_range(1, 3)) % 4;
       mode_pair[p] = $urandom_range(0, 1);
+      mode_preempt[p] = preempt[p];
+      mode_method[p] = method[p];
       isl_model_port_config_at(p, preempt[p], snap[p], filter_en[p], filter_mask[p], method[p],
                                key_ns);
       text = {text, $sformatf(" %0d:%0d/%0d/%0d/%0d/%0d", p, mode_role[p], preempt[p], snap[p],
@@ -288,6 +293,11 @@
     error_percent = 10;
     unlocked_allowed = 0;
     bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      mode_preempt[p] = port_preempt[p];
+      mode_method[p] = `SW_ISL_PARSE_SID_RESET & `SW_ISL_PARSE_SID_METHOD_MASK;
+      mode_role[p] = 0;
+    end
     mode_load_streams();
     wait_locked(60000.0);
 

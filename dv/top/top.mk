@@ -23,8 +23,9 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-reset-port test-top-reset-core test-top-bigrec test-top-lines \
              test-top-stall test-top-clockloss test-top-config test-top-random \
              test-top-pcapng test-top-closetable test-top-gate test-top-gate-change \
-             test-top-gate-step test-top-gate-late-base test-top-verilator test-model \
+             test-top-gate-step test-top-gate-late-base test-top-gate-late-accept test-top-verilator test-model \
              test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix test-top-dropwire \
+             test-top-dropstall test-top-axierr-markers test-top-hidden-start \
              test-top-reset-open \
              test-top-preempt-errors
 
@@ -118,6 +119,15 @@ test-top-dropmix:
 test-top-dropwire:
 	$(call top_run,dropwire,30,)
 
+test-top-dropstall:
+	$(call top_run,dropstall,31,)
+
+test-top-axierr-markers:
+	$(call top_run,axierr_markers,32,)
+
+test-top-hidden-start:
+	$(call top_run,hidden_start,33,)
+
 test-top-reset-open:
 	$(call top_run,reset_open,29,)
 
@@ -135,6 +145,9 @@ test-top-gate-step:
 
 test-top-gate-late-base:
 	$(call top_run,gate_late_base,25,+gate_list=dv/tests/cases/gate_late_base.txt)
+
+test-top-gate-late-accept:
+	$(call top_run,gate_late_accept,28,)
 
 test-top-pcapng:
 	$(call top_run,pcap,14,)
