@@ -738,6 +738,7 @@ module tb_top;
     expect_marker_first = 1;
     reg_write(`SW_ISL_DMA_CTRL, `SW_ISL_DMA_CTRL_RUN | `SW_ISL_DMA_CTRL_RESTART);
     restarts++;
+    $display("INFO DMA restarted at %0.0f ns", $realtime / 1.0e6);
   endtask
 
   // ---------------------------------------------------------------------------

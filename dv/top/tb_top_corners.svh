@@ -419,9 +419,10 @@
   endtask
 
   // The storm with frames while the host memory runs, stopped for 25.6 us
-  // in its middle as in the stall test. Builder markers before and after the
-  // stop reach the ring and are checked alone, and those placed while
-  // staging is full are dropped with the records around them.
+  // as in the stall test once builder markers reach staging, about 25 us
+  // into the storm. Builder markers before and after the stop reach the ring
+  // and are checked alone, and those placed while staging is full are
+  // dropped with the records around them.
   task automatic test_dropstall();
     real until_fs;
     real hidden_records;
@@ -434,14 +435,14 @@
     for (int p = 0; p < PORTS; p++) void'(send_express(p, 64));
     repeat (400) @(posedge core_clk);
 
-    until_fs = $realtime + 40000.0e6;
+    until_fs = $realtime + 50000.0e6;
     fork
       line_storm(0, until_fs, 16);
       line_storm(1, until_fs, 16);
       line_storm(2, until_fs, 16);
       line_storm(3, until_fs, 16);
       begin
-        repeat (2000) @(posedge core_clk);
+        repeat (10000) @(posedge core_clk);
         u_mem.accept_percent = 0;
         $display("INFO host memory stopped at %0.0f ns", $realtime / 1.0e6);
         repeat (10000) @(posedge core_clk);
