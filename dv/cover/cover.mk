@@ -59,7 +59,8 @@ COV_UNITS ?= async_fifo bus_sync ram time_base regs dma stream_id gate_mirror pr
 COV_RUNS_top  := modes:26 dropend:27 smoke:1 throughput:2 silent:5 tie:6 step:7 bufends:8 timer:9 \
                  axierr:10 reset_port:11 reset_core:12 abstime:13 pcap:14 bigrec:15 lines:16 \
                  stall:17 clockloss:18 config:19 closetable:24 preempt_errors:25 random:21 \
-                 fragwrap:25 dropmix:28 dropwire:30 reset_open:29 gate:25 gate_change:26 gate_step:27
+                 fragwrap:25 dropmix:28 dropwire:30 reset_open:29 gate:25 gate_change:26 gate_step:27 \
+                 gate_late_accept:28 dropstall:31 axierr_markers:32 hidden_start:33
 COV_RUNS_trig := ontime:31 midframe:33 window:34 tin:35 late:36 step:37 stop:38 stop_axierr:39 \
                  reset_core:42
 COV_RUNS_anl  := frer:51 stats:53 corr:54 sid_full:56 reset_core:57 step_all:58
