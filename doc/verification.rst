@@ -103,6 +103,15 @@ it. TRIGGER and STOPPED records are matched with the trigger input edges that
 the test made, and the lane records between a stopping TRIGGER record and its
 STOPPED record must number POST_COUNT.
 
+The testbench gives the model the slot of every burst it queues, and the
+model follows the word and lane of every ``/S/`` and of the end of its
+mPacket. It applies the same-word rule of section 5.2 of the interface
+specification and expects a refused start as a record of length 0 with a code
+error. A ``/S/`` in one of the two delivery words of such a start is received
+without data as well. After a receive clock cut the testbench gives the first
+slot of the first word that the PCS model sends when the clock returns, where
+the cut mPacket ends.
+
 The model keeps the gate lists of each port in the order they were
 committed. A list takes over at the first monotonic instant whose linear time
 reaches its change time ``E``, so a step moves the swap with it, and the list
@@ -117,6 +126,16 @@ class of the open frame was closed at some instant between the last octet of
 its previous fragment and the first octet of the continuation, or at that
 first octet. Gate bits are not compared when a transition lies within 0.01 ns
 of a sampled octet, or when the record's time was replaced (UNLOCKED).
+
+The model also decides every commit by the lead rule of section 16.3.1. The
+old list departs from its normal cycles at ``E`` when its last cycle is
+truncated or unchanged, and at ``E - r``, where the held entry begins, when it
+is extended. A commit whose departure lies less than 16,384 ns after the core
+time of the COMMIT write is refused. The testbench brackets that time by the
+simulation times before and after the write, and within 40 ns of the limit
+either outcome is accepted, because the design converts the time with its own
+offset. A refused commit must set REFUSED and add one to REFUSALS, and the
+model keeps the old list.
 
 The time left code (LEFT_EXP and LEFT_MAN in word 0) is compared on every
 frame record whose gate bits are compared. The model takes the close distance
@@ -168,139 +187,176 @@ only with no mismatch and more checks than the test's minimum.
 
 The following table lists the tests.
 
-============================  ==================================================  ==================
-Target                        What it checks                                      Covers
-============================  ==================================================  ==================
-``test-top-selftest``         model decoding of known mPackets, record matching   environment
-                              that fails on a wrong field, PCS lane placement at
-                              four clock offsets against a wire monitor, memory
-                              model with an error burst (no design)
-``test-top-smoke``            one frame per port, every field against the model   capture path
-``test-top-throughput``       four ports at line rate for 20 us, 64 to 9,216      line-rate target,
-                              octets with 65-octet frames in half the traffic,    DR-13
-                              preempted frames with express frames between
-                              fragments, snap 128, 80 % acceptance, responses
-                              within 2 us, 4 KiB buffers, no drop
-``test-top-timing``           identical frames at one instant on four ports at    timestamp target,
-                              +100, -100, +50 and +25 ppm after 100 us, the       DR-12
-                              +/-100 ppm pair within 1.0 ns
-``test-top-timing-sweep``     the same at +10, 0, -10 and -25 ppm, every pair     DR-12
-                              within 1.0 ns
-``test-top-silent``           three ports at line rate and one silent, no stall   corner case,
-                              and no loss                                         DR-06 watermarks
-``test-top-tie``              identical frames at one instant on ports with       DR-06
-                              identical clocks, ring order of equal keys
-``test-top-step``             a backward and a forward step with line-rate        DR-08
-                              traffic, markers, epochs and linear times
-``test-top-bufends``          record sizes from 40 to 160 octets meeting every    DR-04
-                              buffer end, every pad length seen
-``test-top-timer``            timer close of a nearly empty 1 MiB buffer, then    DR-04
-                              line rate with no loss
-``test-top-axierr``           SLVERR on a middle data burst under load, error     DR-07
-                              completion, restart, marker first, exactly once
-``test-top-reset-port``       each port reset alone in mid-frame, an mPacket in   DR-10
-                              the first cycle after each reset, exactly once
-``test-top-reset-core``       core reset alone under traffic, a register read in  DR-10
-                              the first cycle after it, exactly once afterwards
-``test-top-abstime``          monotonic time against the end of the core reset,   time base
-                              through ``pps_out`` and the timestamp constant
-``test-top-bigrec``           records longer than a 4 KiB buffer dropped with     staging drops
-                              staging markers
-``test-top-lines``            line events of every kind, and none reported        line events
-                              before a port has taken its configuration
-``test-top-stall``            host memory stops taking beats for 25.6 us at line  staging drops,
-                              rate, drops counted by the packer and not by the    exactly once
-                              builders
-``test-top-clockloss``        a receive clock stops for 10 us in mid-frame three  truncation,
-                              times, the frame is closed as truncated, the PCS    exactly once
-                              resumes with idles and the next ``/S/`` on three
-                              lanes relative to the cut frame's, every frame
-                              that starts after the stop recorded
-``test-top-config``           capture filter with two masks, latency              capture filter,
-                              compensation of 0.5 to 1,000 ns, maximum length     timestamps
-                              1,000 with giants, 20 % errors, BLD_FILTERED
-``test-top-random``           random traffic, errors, line events, clock          all
-                              offsets, snap, buffer size and backpressure,
-                              random comparators, class maps and IP
-                              EtherTypes, and a random gate list on every port
-                              that takes over under traffic, on three seeds
-``test-top-gate``             line rate with preemption on four ports, random     gate mirror,
-                              lists of up to 1,024 entries with intervals of 64   comparators,
-                              to 6,000 ns, cycles above and below the sum of the  PT_GATE
-                              intervals, base times long past and ahead, random
-                              comparators, class maps and IP EtherTypes (moved,
-                              swapped and shared), a second list on every port
-                              committed under traffic, the tracker's gate
-                              counters, the time left code of every record
-``test-top-gate-change``      a change time inside a 1,518-octet frame on every   R2-2
-                              port at once, the operational list registers, a
-                              commit refused for its lead with the old list
-                              still checked, admin writes refused
-                              while a change is pending, an extended last cycle
-                              with traffic in its held entry
-``test-top-gate-step``        a backward step 500 ns before a change time and a   R2-2, DR-08
-                              forward step past it under line-rate traffic, then
-                              a port reset while its list runs
-``test-top-gate-late-base``   a list of 396 entries on port 3 whose base time     gate mirror
-                              follows its change time by 2,368 ns, with a cycle
-                              of 96,710 ns and an extension of 67,755 ns, and a
-                              second list committed under traffic whose change
-                              falls in the first cycle within the extension
-``test-top-pcapng``           every template frame captured whole, the ring       capture format
-                              converted to pcapng and every frame decoded by
-                              tshark, every record's header as a packet comment
-``test-top-closetable``       4 KiB buffers closed by a 40-cycle timer at line    close table full,
-                              rate, completion responses held back 12 us so the   timer close under
-                              close table fills, every staging drop accounted     load
-                              to its marker
-``test-top-preempt-errors``   verify, respond and bad SMD mPackets, a fragment-   tracker decisions,
-                              count break, a start while a frame is open, a       mPacket kinds
-                              continuation with none open and a short fragment,
-                              on three ports with preemption handling and one
-                              without
-``test-top-verilator``        the testbench built with Verilator and run on       second simulator
-                              smoke, bufends, timer, closetable and config, the
-                              timer ring decoded by tshark
-``test-top-fragwrap``         fragment counts wrapping from 3 to 0 on every       corner case,
-                              port between line-rate traffic, whole, with the     preemption tracker
-                              continuation after or before the wrap missing,
-                              with two wraps and with the final fragment
-                              missing, FRAG_BREAK and the tracker bits of every
-                              record and the tracker counters against the model
-``test-top-modes``            three applies at keys 10 us ahead of line-rate      run-time modes,
-                              traffic, each setting every port's role,            adoption
-                              preemption handling, snap length, filter and
-                              stream method (with keys of every method in the
-                              stream table), APPLY_KEY and ROLE_STATUS after
-                              each, capture mode from continuous to filtered to
-                              a triggered stop on a trigger input with
-                              POST_COUNT and back to continuous
-``test-top-dropend``          records longer than a 4 KiB buffer dropped with     staging drops,
-                              nothing after them, with a buffer open or none,     exactly once
-                              every staging marker counted exactly and at the
-                              host within the bound, no frame after the last
-``test-top-reset-open``       each port reset alone inside an express frame       DR-10, R3-4
-                              while a preempted frame is open, its continuation
-                              at the first word after the reset, FRAG_BREAK,
-                              CONT_NO_OPEN and ABANDONED each rising by one
-``test-top-dropmix``          line events every third word on four ports while    builder markers
-                              the host memory takes nothing for 50 us, so the     dropped in staging,
-                              builders drop and the packer drops their markers,   exactly once
-                              each counted as the records it stands for,
-                              PK_DROPS and PK_DROP_OCTETS against the markers
-``test-top-dropwire``         the storm of ``test-top-dropmix`` with a 64-octet   builder markers
-                              frame as every 16th item, so the builder markers    dropped in staging,
-                              dropped in staging count frames' WIRELEN,           drop octets
-                              PK_DROPS and PK_DROP_OCTETS against the records
-                              missing from the ring, split by the builder
-                              counters into packer drops (LEN) and dropped
-                              builder markers (WIRELEN)
-``test-model``                the analysis model against hand-computed cases      environment
-                              (CRC-64 check value, hashes, fragment-count wrap,
-                              truncated and extended last cycles, changes and
-                              steps inside frames, time left cut at a change,
-                              time left codes)
-============================  ==================================================  ==================
+==============================  ==================================================  ==================
+Target                          What it checks                                      Covers
+==============================  ==================================================  ==================
+``test-top-selftest``           model decoding of known mPackets, record matching   environment
+                                that fails on a wrong field, PCS lane placement at
+                                four clock offsets against a wire monitor, memory
+                                model with an error burst (no design)
+``test-top-smoke``              one frame per port, every field against the model   capture path
+``test-top-throughput``         four ports at line rate for 20 us, 64 to 9,216      line-rate target,
+                                octets with 65-octet frames in half the traffic,    DR-13
+                                preempted frames with express frames between
+                                fragments, snap 128, 80 % acceptance, responses
+                                within 2 us, 4 KiB buffers, no drop
+``test-top-timing``             identical frames at one instant on four ports at    timestamp target,
+                                +100, -100, +50 and +25 ppm after 100 us, the       DR-12
+                                +/-100 ppm pair within 1.0 ns
+``test-top-timing-sweep``       the same at +10, 0, -10 and -25 ppm, every pair     DR-12
+                                within 1.0 ns
+``test-top-silent``             three ports at line rate and one silent, no stall   corner case,
+                                and no loss                                         DR-06 watermarks
+``test-top-tie``                identical frames at one instant on ports with       DR-06
+                                identical clocks, ring order of equal keys
+``test-top-step``               a backward and a forward step with line-rate        DR-08
+                                traffic, markers, epochs and linear times
+``test-top-bufends``            record sizes from 40 to 160 octets meeting every    DR-04
+                                buffer end, every pad length seen
+``test-top-timer``              timer close of a nearly empty 1 MiB buffer, then    DR-04
+                                line rate with no loss
+``test-top-axierr``             SLVERR on a middle data burst under load, error     DR-07
+                                completion, restart, marker first, exactly once
+``test-top-reset-port``         each port reset alone in mid-frame, an mPacket in   DR-10
+                                the first cycle after each reset, exactly once
+``test-top-reset-core``         core reset alone under traffic, a register read in  DR-10
+                                the first cycle after it, exactly once afterwards
+``test-top-abstime``            monotonic time against the end of the core reset,   time base
+                                through ``pps_out`` and the timestamp constant
+``test-top-bigrec``             records longer than a 4 KiB buffer dropped with     staging drops
+                                staging markers
+``test-top-lines``              line events of every kind, and none reported        line events
+                                before a port has taken its configuration
+``test-top-stall``              host memory stops taking beats for 25.6 us at line  staging drops,
+                                rate, drops counted by the packer and not by the    exactly once
+                                builders
+``test-top-clockloss``          a receive clock stops for 10 us in mid-frame three  truncation,
+                                times, the cut frame has no ``/T/`` and is closed   exactly once
+                                as truncated, the next ``/S/`` in the first word
+                                after the clock returns, refused by the same-word
+                                rule twice (recorded without data) and accepted
+                                once, every ``/S/`` after the stop recorded with
+                                its SEQ
+``test-top-config``             capture filter with two masks, latency              capture filter,
+                                compensation of 0.5 to 1,000 ns, maximum length     timestamps
+                                1,000 with giants, 20 % errors, BLD_FILTERED
+``test-top-random``             random traffic, errors, line events, clock          all
+                                offsets, snap, buffer size and backpressure,
+                                random comparators, class maps and IP
+                                EtherTypes, and a random gate list on every port
+                                that takes over under traffic, on three seeds
+``test-top-gate``               line rate with preemption on four ports, random     gate mirror,
+                                lists of up to 1,024 entries with intervals of 64   comparators,
+                                to 6,000 ns, cycles above and below the sum of the  PT_GATE
+                                intervals, base times long past and ahead, random
+                                comparators, class maps and IP EtherTypes (moved,
+                                swapped and shared), a second list on every port
+                                committed under traffic, the tracker's gate
+                                counters, the time left code of every record
+``test-top-gate-change``        a change time inside a 1,518-octet frame on every   R2-2
+                                port at once, the operational list registers, a
+                                commit refused for its lead with the old list
+                                still checked, admin writes refused
+                                while a change is pending, an extended last cycle
+                                with traffic in its held entry
+``test-top-gate-step``          a backward step 500 ns before a change time and a   R2-2, DR-08
+                                forward step past it under line-rate traffic, then
+                                a port reset while its list runs
+``test-top-gate-late-base``     a list of 396 entries on port 3 whose base time     gate mirror,
+                                follows its change time by 2,368 ns, with a cycle   commit lead
+                                of 96,710 ns and an extension of 67,755 ns, and a
+                                second list committed under traffic whose change
+                                falls in the first cycle within the extension, so
+                                its hold would start before the commit; the
+                                commit refused with REFUSED and REFUSALS, the
+                                operational registers and every record's gate bits
+                                after it from the long list, no record in a held
+                                entry
+``test-top-gate-late-accept``   list A with an extension of 1,800 ns on every       gate mirror,
+                                port, then on each port a commit whose hold would   commit lead
+                                start 300 ns inside the lead (refused) and one
+                                whose hold starts 200 to 1,400 ns after it
+                                (accepted), every record through the holds and
+                                the changes checked, the operational registers
+``test-top-pcapng``             every template frame captured whole, the ring       capture format
+                                converted to pcapng and every frame decoded by
+                                tshark, every record's header as a packet comment
+``test-top-closetable``         4 KiB buffers closed by a 40-cycle timer at line    close table full,
+                                rate, completion responses held back 12 us so the   timer close under
+                                close table fills, every staging drop accounted     load
+                                to its marker
+``test-top-preempt-errors``     verify, respond and bad SMD mPackets, a fragment-   tracker decisions,
+                                count break, a start while a frame is open, a       mPacket kinds
+                                continuation with none open and a short fragment,
+                                on three ports with preemption handling and one
+                                without
+``test-top-verilator``          the testbench built with Verilator and run on       second simulator
+                                smoke, bufends, timer, closetable and config, the
+                                timer ring decoded by tshark
+``test-top-fragwrap``           fragment counts wrapping from 3 to 0 on every       corner case,
+                                port between line-rate traffic, whole, with the     preemption tracker
+                                continuation after or before the wrap missing,
+                                with two wraps and with the final fragment
+                                missing, FRAG_BREAK and the tracker bits of every
+                                record and the tracker counters against the model,
+                                FRAG_BREAK on exactly the continuations after a
+                                missing one, no record skipped and no drop
+``test-top-modes``              three applies at keys 10 us ahead of line-rate      run-time modes,
+                                traffic, each changing every port's role,           adoption
+                                preemption handling and stream method (with keys
+                                of every method in the stream table) and setting
+                                its snap length and filter, APPLY_KEY and
+                                ROLE_STATUS after each, capture mode from
+                                continuous to filtered to
+                                a triggered stop on a trigger input with
+                                POST_COUNT and back to continuous
+``test-top-dropend``            records longer than a 4 KiB buffer dropped with     staging drops,
+                                nothing after them, with a buffer open or none,     exactly once
+                                every staging marker counted exactly and at the
+                                host within the bound, no frame after the last
+``test-top-reset-open``         each port reset alone inside an express frame       DR-10, R3-4
+                                while a preempted frame is open, its continuation
+                                at the first word after the reset, FRAG_BREAK,
+                                CONT_NO_OPEN and ABANDONED each rising by one
+``test-top-dropmix``            line events every third word on four ports while    builder markers
+                                the host memory takes nothing for 50 us, so the     dropped in staging,
+                                builders drop and the packer drops their markers,   exactly once
+                                each counted as the records it stands for,
+                                PK_DROPS and PK_DROP_OCTETS against the markers
+``test-top-dropwire``           the storm of ``test-top-dropmix`` with a 64-octet   builder markers
+                                frame as every 16th item, so the builder markers    dropped in staging,
+                                dropped in staging count frames' WIRELEN,           drop octets
+                                PK_DROPS and PK_DROP_OCTETS against the records
+                                missing from the ring, split by the builder
+                                counters into packer drops (LEN) and dropped
+                                builder markers (WIRELEN)
+``test-top-dropstall``          the storm with frames while the host memory runs,   builder markers
+                                stopped for 25.6 us in its middle as in             dropped in staging,
+                                ``test-top-stall``, builder markers that count      drop octets
+                                frames both in the ring, each checked against the
+                                records it stands for, and dropped in staging,
+                                PK_DROPS and PK_DROP_OCTETS as in
+                                ``test-top-dropwire``
+``test-top-axierr-markers``     SLVERR on a data burst late in the storm with       DMA error marker,
+                                frames while the host memory runs, so the lost      builder markers
+                                buffers hold builder markers that count frames;
+                                error completion, restart, marker first, and the
+                                DMA error marker, PK_DROPS and PK_DROP_OCTETS
+                                counting the records and octets those markers
+                                stood for
+``test-top-hidden-start``       on every port between line-rate traffic, a short    receiver,
+                                mPacket B whose ``/S/`` shares a word with the      exactly once
+                                ``/T/`` before it and is refused, an mPacket C
+                                with its ``/S/`` in the first or second word after
+                                B's, short or not, and a frame D after C's
+                                delivery words; B and C recorded without data, D
+                                with its data, no drop
+``test-model``                  the analysis model against hand-computed cases      environment
+                                (CRC-64 check value, hashes, fragment-count wrap,
+                                truncated and extended last cycles, changes and
+                                steps inside frames, time left cut at a change,
+                                time left codes)
+==============================  ==================================================  ==================
 
 Every frame record's word 2 bits 31:29, word 3 and time left code are compared
 with the analysis model in every top-level test. Records that depend on a preemptable
@@ -461,6 +517,10 @@ Which entry an extended last cycle holds from         the last entry run before 
 ``S + C0`` to ``E`` (16.3.2)
 Does a swap or step between the first octet and the   yes, such a close gives GATE_CLOSED without GUARD,
 first closed octet rule GUARD out                     as the microarchitecture's gate outputs state
+Where a cut mPacket ends for the same-word rule       at the first idle or ``/S/`` of the first word that
+(5.2)                                                 the PCS sends after the clock returns. The word
+                                                      left on the pins from before the stop is sampled
+                                                      first and counts as data of the cut mPacket
 Which gaps PT_GATE gathers (17.5)                     every instant strictly between the last octet of
                                                       the previous fragment and the continuation's first
                                                       octet, and that first octet
@@ -914,7 +974,11 @@ bound. The rows of ``test-top-smoke``, ``test-trig-ontime``,
 ``test-anl-frer``, ``test-anl-frer-trig``, ``test-anl-stats``,
 ``test-anl-corr`` and ``test-anl-reset-port`` are from runs of these targets
 alone after FRER was placed beside the event lane, and the other rows are from
-the full run before that change.
+the full run before that change. The rows of the gate lead, clock cut,
+fragment wrap, modes, hidden start and builder marker tests are from runs of those
+targets alone with the testbench of this release, on the RTL before the
+gate mirror, receiver and packer changes for them, and where stated on a
+trial merge with the gate mirror's change.
 
 The following table gives the outcome of each test.
 
@@ -943,7 +1007,8 @@ Target                         Result  Figures
 ``test-top-bigrec``            pass    4 records counted by staging markers
 ``test-top-lines``             pass    32 line events, 4 before configuration not reported
 ``test-top-stall``             pass    2,656 records dropped by the packer, none by the builders
-``test-top-clockloss``         pass    three truncated records, BLD_TRUNCATED 3, no other loss
+``test-top-clockloss``         pass    three truncated records, BLD_TRUNCATED 3, two starts after a
+                                       cut recorded without data, no other loss
 ``test-top-config``            pass    136 and 175 mPackets filtered as the model counts
 ``test-top-random``            pass    seeds 21, 22 and 23, design from a random start state, gate
                                        bits and time left code of 435 to 677 records checked
@@ -952,23 +1017,29 @@ Target                         Result  Figures
                                        inside them (GUARD), 141 with PT_GATE, 106 in a held entry,
                                        the tracker's GATE_CLOSE and GATE_RESUME counts as the
                                        model's
-``test-top-gate-change``       pass    gate bits and time left code of 2,528 records checked, 8
-                                       frames across a change, 636 time left values cut at a change,
-                                       32 in the held entry of an extended last cycle, four commits
+``test-top-gate-change``       pass    gate bits and time left code of 2,511 records checked, 9
+                                       frames across a change, 644 time left values cut at a change,
+                                       24 in the held entry of an extended last cycle, four commits
                                        refused for their lead and four admin writes refused while a
                                        change was pending
 ``test-top-gate-step``         pass    gate bits and time left code of 1,215 records checked, 8
                                        frames across a step or change, two step markers
-``test-top-gate-late-base``    fail    296 model errors on port 3, in records from 180.1 us on
-                                       checked after the second commit at 181.5 us, and GATE_CLOSE
-                                       and GATE_RESUME 31 and 30 against 22 decided
+``test-top-gate-late-base``    fail    the second commit accepted (the old list departs 10.6 us
+                                       before it), 50 model errors on port 3 after its change; on a
+                                       trial merge with the gate mirror's change it passes, 1,394
+                                       records checked, none in a held entry
+``test-top-gate-late-accept``  fail    the commits 343 ns inside the lead accepted; on a trial merge
+                                       with the gate mirror's change it passes, four refused 383 to
+                                       385 ns inside the lead, four accepted 116 to 1,315 ns after
+                                       it, 1,618 records checked, 29 in a held entry
 ``test-top-pcapng``            pass    154 frames written, 154 decoded by tshark
 ``test-top-closetable``        pass    64 bursts outstanding at most, 105 of 105 buffers closed by
                                        the timer, 2,237 drops all in 3 staging markers
 ``test-top-preempt-errors``    pass    177 records, every field and the analysis fields checked
 ``test-top-verilator``         pass    smoke, bufends, timer, closetable and config under Verilator
-``test-top-fragwrap``          pass    4 FRAG_COUNT decisions a port, 1,160 records, the tracker
-                                       counters of every port equal to the model's
+``test-top-fragwrap``          pass    4 FRAG_COUNT decisions a port, 1,159 records, 24 with
+                                       FRAG_BREAK as expected, the tracker counters of every port
+                                       equal to the model's, no drop
 ``test-top-modes``             pass    12 adoptions across 3 applies, 1,176 records checked, 465
                                        of them with a stream table hit under all four methods,
                                        POST_COUNT 114 between TRIGGER and STOPPED, 71 records in
@@ -982,6 +1053,14 @@ Target                         Result  Figures
                                        (11,456 octets), all in builder markers dropped in staging,
                                        348 frames and 6,508 line events dropped by the packer,
                                        PK_DROP_OCTETS 253,120 as expected
+``test-top-dropstall``         pass    9,160 records dropped by the builders, 5,780 of them (608
+                                       frames) in builder markers in the ring, 3,380 (392 frames,
+                                       25,088 octets) in builder markers dropped in staging, 2,893
+                                       line events dropped by the packer, PK_DROPS and
+                                       PK_DROP_OCTETS as expected
+``test-top-axierr-markers``    fail    no record or marker after the restart (3.2)
+``test-top-hidden-start``      fail    32 of 32 mPackets after a start received without data in no
+                                       record and no count, the 32 starts without data recorded
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                        1,307 records, no loss
 ``test-trig-ontime``           pass    77 edges in their exact cycle, 41 of them on FRER verdicts
@@ -1104,13 +1183,20 @@ Test                           Issue
 =============================  ================================================================
 ``test-top-timing-sweep``      below about 25 ppm the servo has no beat flip within 100 us, so
                                ports keep their acquisition error of up to 0.64 ns
-``test-top-gate-late-base``    the second change falls in the long list's first cycle with
-                               ``r`` within the extension, so the extended last cycle starts one
-                               cycle before the list's own change time and holds the last
-                               entry from that time on, 10 us before the commit that arms it.
-                               The model follows that rule, while the design runs the normal
-                               cycle up to the second change. The rule does not say what a
-                               commit made after the start of the held entry does.
+``test-top-gate-late-base``    the gate mirror of this release accepts the second commit, whose
+                               extended last cycle holds an entry from 10 us before it, which
+                               the lead rule of 16.3.1 refuses. The test passes on a trial
+                               merge with the gate mirror's lead rule change.
+``test-top-gate-late-accept``  the gate mirror of this release accepts the commits whose hold
+                               starts 300 ns inside the lead, so the later commits meet a
+                               pending change and are refused. The test passes on a trial
+                               merge with the gate mirror's lead rule change.
+``test-top-hidden-start``      the receiver does not search the two words after a start
+                               received without data, so every ``/S/`` placed there (32 of 32)
+                               is in no record and no count
+``test-top-axierr-markers``    after an error response with builder markers in staging, the
+                               DMA restarts but no record or marker reaches the ring, PK_MARKERS
+                               stays 0 and every later record is dropped (8,087)
 ``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
                                errors on port 3 (3.1), the case of
                                ``test-top-gate-late-base`` drawn by its random lists there,
@@ -1319,11 +1405,6 @@ step with FRER and triggers running    and armed sequencers across a backward st
                                        the gate events, verdicts and firings against the
                                        trigger model, but not the records' gate bits, which
                                        ``test-top-gate-step`` checks without FRER or triggers
-Octets of dropped builder markers      ``test-top-dropwire`` checks the total octets with
-                                       frames among the dropped records, but every builder
-                                       marker of the run is dropped in staging, so no builder
-                                       marker that counts frames reaches the ring and is
-                                       checked alone
 Directed FRER row-table cases          runts on new handles at four ports, a write-back buffer
                                        held full and a runt between frames are not run as
                                        directed cases (review rows FR-02 to FR-04)
