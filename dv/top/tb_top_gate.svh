@@ -396,24 +396,6 @@
     wait_locked(60000.0);
   endtask
 
-  // Change time at least lead_ns ahead for a list of cycle 2,000 ns from
-  // base, late enough that every port's operational list departs from its
-  // cycles a margin after the lead, so the commits on every port are
-  // accepted
-  function automatic longint gate_change_clear(int unsigned lead_ns, longint base);
-    longint change = gate_change_ahead(lead_ns);
-    for (int tries = 0; tries < 100; tries++) begin
-      bit clear = 1'b1;
-      real e_ns = isl_model_gate_change_time(real'(base), real'(change), 2000.0);
-      for (int p = 0; p < PORTS; p++)
-        if (isl_model_gate_departure(p, e_ns) < real'(linear_now_ns()) + 16384.0 + 8000.0)
-          clear = 1'b0;
-      if (clear) return change;
-      change += 2000;
-    end
-    $fatal(1, "no change time found that every port's list leaves room for");
-  endfunction
-
   // List on every port from the change time T, base and cycle as given
   task automatic gate_fixed_all(int gates[], int unsigned interval[], longint base,
                                 int unsigned extension, longint change);
@@ -434,6 +416,7 @@
     gate_list_t list;
     bit accepted;
     int unsigned value;
+    int unsigned longest;
     real e_mono;
     longint change;
     gate_change_setup();
@@ -492,9 +475,12 @@
 
     // An extended last cycle: list E with an extension of 1,500 ns, then a
     // change 1,000 ns into its cycle, which holds entry 1 from S + 2,000 to E.
-    // The random lists before it may hold an entry of their own long before
-    // E, so its change time is placed where none does inside the lead.
-    gate_fixed_all(gates_e, ivl_e, 0, 1500, gate_change_clear(20000, 0));
+    // The random lists before it may hold their own last entry for up to a
+    // cycle before E, and the lead counts from that hold, so E is placed
+    // their longest cycle further ahead.
+    longest = 0;
+    for (int p = 0; p < PORTS; p++) if (lists[p].cycle > longest) longest = lists[p].cycle;
+    gate_fixed_all(gates_e, ivl_e, 0, 1500, gate_change_ahead(20000 + longest));
     gate_wait_swaps();
     gate_fixed_all(gates_a, ivl_a, 1000, 0, gate_change_ahead(20000));
     traffic_all(23000.0, 4'b1111);
