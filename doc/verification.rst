@@ -108,7 +108,9 @@ model follows the word and lane of every ``/S/`` and of the end of its
 mPacket. It applies the same-word rule of section 5.2 of the interface
 specification and expects a refused start as a record of length 0 with a code
 error. A ``/S/`` in one of the two delivery words of such a start is received
-without data as well. After a receive clock cut the testbench gives the first
+without data as well, and a ``/S/`` found while such a start waits for its
+delivery words starts nothing and is counted in an error line event at its
+own time. After a receive clock cut the testbench gives the first
 slot of the first word that the PCS model sends when the clock returns, where
 the cut mPacket ends.
 
@@ -350,7 +352,10 @@ Target                          What it checks                                  
                                 with its ``/S/`` in the first or second word after
                                 B's, short or not, and a frame D after C's
                                 delivery words; B and C recorded without data, D
-                                with its data, no drop
+                                with its data, no drop; in a third of the rounds
+                                B and C of their headers alone and a third
+                                ``/S/`` while C waits, counted in an error line
+                                event
 ``test-model``                  the analysis model against hand-computed cases      environment
                                 (CRC-64 check value, hashes, fragment-count wrap,
                                 truncated and extended last cycles, changes and

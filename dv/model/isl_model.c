@@ -244,11 +244,14 @@ typedef struct {
     long long end_slot;
     int       without_data;
     long long delivery_word;        /* first of the two delivery words */
+    int       discards;             /* starts discarded in the chain */
+    int       discard_record;       /* their line event in the port's queue */
 } rx_words_t;
 
 static rx_words_t rx_words[PORTS];
 static long long  burst_slot = -1;
 static long       without_data_seen;
+static long       discarded_seen;
 
 typedef struct {
     int    source;
@@ -395,7 +398,7 @@ void isl_model_init(int verbosity)
     analysis_checked = analysis_skipped = 0;
     frag_break_seen = 0;
     memset(rx_words, 0, sizeof rx_words);
-    without_data_seen = 0;
+    without_data_seen = discarded_seen = 0;
     step_count = 0;
     core_resets = 0;
     errors = 0;
@@ -638,8 +641,37 @@ void isl_model_cut_end(int port, long long slot)
     rx_words[port].without_data = 0;
 }
 
+static int excused_by_reset(int port, double start_fs, double end_fs);
+
+/* A /S/ found while a start received without data waits for its delivery
+   words starts nothing. The starts discarded in one chain are counted in
+   one error line event, timed at the first of them. */
+static int start_discarded(int port)
+{
+    rx_words_t *w = &rx_words[port];
+    exp_rec_t *rec;
+    if (burst_slot < 0 || !w->known || !w->without_data || burst_slot / 8 >= w->delivery_word)
+        return 0;
+    discarded_seen++;
+    if (w->discards++ > 0) {
+        queue[port].rec[w->discard_record].os_data++;
+        return 1;
+    }
+    rec = new_record(port, REC_LINE, mono_of_fs(burst_first_fs) - port_state[port].latcomp_ns);
+    rec->line_kind = LINE_ERROR;
+    rec->os_data = 1;
+    rec->start_fs = burst_first_fs;
+    rec->end_fs = burst_first_fs + burst_slot_fs * burst_count;
+    rec->first_fs = burst_first_fs;
+    rec->excusable = excused_by_reset(port, rec->start_fs, rec->end_fs);
+    w->discard_record = queue[port].count - 1;
+    return 1;
+}
+
 /* Whether the mPacket of the current burst is received without data, and
-   its word positions from then on */
+   its word positions from then on. After a chain with discarded starts the
+   word after its last delivery word carries their line event, and a /S/
+   found there waits as well. */
 static int start_without_data(int port, int end_index)
 {
     rx_words_t *w = &rx_words[port];
@@ -654,8 +686,15 @@ static int start_without_data(int port, int end_index)
         word <= w->delivery_word + 1) {
         without = 1;
         delivery = w->delivery_word + 2;
+    } else if (w->known && w->without_data && w->discards && word == w->delivery_word + 2) {
+        without = 1;
+        delivery = w->delivery_word + 3;
+        w->discards = 0;
     } else if (w->known && word == w->end_slot / 8 && w->end_slot % 8 >= w->start_slot % 8) {
         without = 1;
+        w->discards = 0;
+    } else {
+        w->discards = 0;
     }
     w->known = 1;
     w->start_slot = burst_slot;
@@ -876,6 +915,7 @@ static void decode_mpacket(void)
     double first_ns = mono_of_fs(burst_first_fs + 8.0 * burst_slot_fs) - ps->latcomp_ns;
     exp_rec_t *rec;
 
+    if (start_discarded(burst_port)) return;
     adopt_pending(burst_port, first_ns);
     rec = new_record(burst_port, REC_FRAME, first_ns);
     int preamble_octets = 6;
@@ -2079,6 +2119,7 @@ double isl_model_stat(int which)
     case 23: return (double)analysis_checked;
     case 24: return (double)analysis_skipped;
     case 25: return (double)without_data_seen;
+    case 26: return (double)discarded_seen;
     default: return 0.0;
     }
 }

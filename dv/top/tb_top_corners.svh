@@ -113,6 +113,7 @@
   // Starts received without data
   // ---------------------------------------------------------------------------
   localparam int MSTAT_WITHOUT_DATA = 25;
+  localparam int MSTAT_DISCARDED    = 26;
 
   // Express mPacket of a few random data octets and its check octets
   function automatic void compose_short(int octets);
@@ -165,21 +166,61 @@
                        pcs_next_free(port) + IFG_SLOTS : 8 * (word_b + 5));
   endfunction
 
+  // Express mPacket of its header alone, ended by /T/
+  function automatic void compose_header_only();
+    sym_octet.delete();
+    sym_ctrl.delete();
+    put_ctrl(`ISL_CC_START);
+    for (int i = 0; i < 6; i++) put_data(`ISL_PREAMBLE);
+    put_data(code_table[0]);
+    put_ctrl(`ISL_CC_TERM);
+  endfunction
+
+  // As send_hidden_start, with B and C of their headers alone, so that a
+  // third /S/ (E) falls in B's second delivery word while C waits. E starts
+  // nothing and is counted in an error line event, and the word after C's
+  // delivery words carries that event, so D starts a word later.
+  function automatic void send_discarded_start(int port);
+    byte unsigned frame[];
+    longint word_a = (pcs_next_free(port) + IFG_SLOTS + 7) / 8;
+    longint word_b = word_a + 9;
+
+    make_frame(64, frame);
+    compose(MP_EXPRESS, 0, 0, frame, 0, frame.size(), 1'b1);
+    send_symbols(port, 8 * word_a);
+    compose_header_only();
+    send_symbols(port, 8 * word_b + 1);
+    compose_header_only();
+    send_symbols(port, 8 * word_b + 10);
+    compose_short($urandom_range(0, 4));
+    send_symbols(port, 8 * word_b + 19 + $urandom_range(0, 4));
+
+    make_frame($urandom_range(64, 200), frame);
+    compose(MP_EXPRESS, 0, 0, frame, 0, frame.size(), 1'b1);
+    send_symbols(port, pcs_next_free(port) + IFG_SLOTS > 8 * (word_b + 6) ?
+                       pcs_next_free(port) + IFG_SLOTS : 8 * (word_b + 6));
+  endfunction
+
+  // Rounds 0 to 3 of every six try each combination of C's word and length,
+  // and rounds 4 and 5 a discarded start
   task automatic hidden_start_rounds(int port, int rounds);
     for (int n = 0; n < rounds; n++) begin
       repeat ($urandom_range(200, 600)) @(posedge core_clk);
       hold_traffic[port] = 1;
       while (pcs_backlog(port) > 2) @(posedge core_clk);
-      send_hidden_start(port, 1 + n % 2, n % 4 < 2);
+      if (n % 6 < 4) send_hidden_start(port, 1 + n % 2, n % 6 < 2);
+      else send_discarded_start(port);
       hold_traffic[port] = 0;
     end
   endtask
 
   // Every combination of C's word and length on every port between
   // line-rate traffic. B and C are each recorded with length 0 and a code
-  // error, and D with its data.
+  // error, and D with its data. A start discarded while another waits is
+  // counted in an error line event.
   task automatic test_hidden_start();
-    int rounds = 8;
+    int rounds = 12;
+    int discards = 0;
     void'($value$plusargs("rounds=%d", rounds));
     default_clocks();
     bring_up();
@@ -195,6 +236,10 @@
     check(isl_model_stat(MSTAT_WITHOUT_DATA) == 2 * rounds * PORTS,
           $sformatf("%0.0f starts received without data, %0d sent",
                     isl_model_stat(MSTAT_WITHOUT_DATA), 2 * rounds * PORTS));
+    for (int n = 0; n < rounds; n++) discards += (n % 6 >= 4) * PORTS;
+    check(isl_model_stat(MSTAT_DISCARDED) == discards,
+          $sformatf("%0.0f starts discarded, %0d sent", isl_model_stat(MSTAT_DISCARDED),
+                    discards));
     check_no_drops();
     finish_test(2000);
   endtask
