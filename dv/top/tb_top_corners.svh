@@ -532,6 +532,10 @@
         u_mem.error_burst = u_mem.bursts_by_id[0] + 4;
       end
     join
+
+    // Frames after the restart, so capture is seen to run again
+    while (restarts == 0 && $realtime < until_fs + 40000.0e6) @(posedge core_clk);
+    traffic_all(5000.0, 4'b1111);
     drain();
     check(u_mem.errors_sent == 1, $sformatf("%0d error responses sent", u_mem.errors_sent));
     check(buffers_error == 1, $sformatf("%0d error completions", buffers_error));
