@@ -1045,10 +1045,10 @@ Target                         Result  Figures
 ``test-top-fragwrap``          pass    4 FRAG_COUNT decisions a port, 1,159 records, 24 with
                                        FRAG_BREAK as expected, the tracker counters of every port
                                        equal to the model's, no drop
-``test-top-modes``             pass    12 adoptions across 3 applies, 1,176 records checked, 465
-                                       of them with a stream table hit under all four methods,
-                                       POST_COUNT 114 between TRIGGER and STOPPED, 71 records in
-                                       the stop marker
+``test-top-modes``             pass    12 adoptions across 3 applies, each changing every port's
+                                       role, preemption handling and stream method, 1,221 records
+                                       checked, POST_COUNT 46 between TRIGGER and STOPPED, 309
+                                       records in packer markers
 ``test-top-dropend``           pass    8 staging markers with no record after them, at the host
                                        at most 9.9 us after their first record (18.2 us allowed)
 ``test-top-dropmix``           pass    4,154 records dropped by the builders, all in 4 builder
@@ -1064,8 +1064,10 @@ Target                         Result  Figures
                                        line events dropped by the packer, PK_DROPS and
                                        PK_DROP_OCTETS as expected
 ``test-top-axierr-markers``    fail    no record or marker after the restart (3.2)
-``test-top-hidden-start``      fail    32 of 32 mPackets after a start received without data in no
-                                       record and no count, the 32 starts without data recorded
+``test-top-hidden-start``      fail    every mPacket placed after a start received without data in
+                                       no record and no count; on a trial merge with the receiver
+                                       change it passes, 1,000 records, 96 starts without data, 16
+                                       discarded starts in error line events
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                        1,307 records, no loss
 ``test-trig-ontime``           pass    77 edges in their exact cycle, 41 of them on FRER verdicts
@@ -1196,9 +1198,10 @@ Test                           Issue
                                starts 300 ns inside the lead, so the later commits meet a
                                pending change and are refused. The test passes on a trial
                                merge with the gate mirror's lead rule change.
-``test-top-hidden-start``      the receiver does not search the two words after a start
-                               received without data, so every ``/S/`` placed there (32 of 32)
-                               is in no record and no count
+``test-top-hidden-start``      the receiver of this release does not search the two words after
+                               a start received without data, so every ``/S/`` placed there is
+                               in no record and no count. The test passes on a trial merge with
+                               the receiver change.
 ``test-top-axierr-markers``    after an error response with builder markers in staging, the
                                DMA restarts but no record or marker reaches the ring, PK_MARKERS
                                stays 0 and every later record is dropped (8,087)
