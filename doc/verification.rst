@@ -345,7 +345,8 @@ Target                          What it checks                                  
                                 error completion, restart, marker first, and the
                                 DMA error marker, PK_DROPS and PK_DROP_OCTETS
                                 counting the records and octets those markers
-                                stood for
+                                stood for, 64-octet frames over 10 us after the
+                                restart
 ``test-top-hidden-start``       on every port between line-rate traffic, a short    receiver,
                                 mPacket B whose ``/S/`` shares a word with the      exactly once
                                 ``/T/`` before it and is refused, an mPacket C
@@ -1063,7 +1064,11 @@ Target                         Result  Figures
                                        25,088 octets) in builder markers dropped in staging, 2,893
                                        line events dropped by the packer, PK_DROPS and
                                        PK_DROP_OCTETS as expected
-``test-top-axierr-markers``    fail    no record or marker after the restart (3.2)
+``test-top-axierr-markers``    fail    no record or marker after the restart (3.2); on a trial merge
+                                       with the packer's change it passes, 5,280 records (592
+                                       frames, 37,888 octets) of builder markers lost to the error
+                                       counted in the DMA error marker, 9,465 records in packer
+                                       markers as PK_DROPS gives
 ``test-top-hidden-start``      fail    every mPacket placed after a start received without data in
                                        no record and no count; on a trial merge with the receiver
                                        change it passes, 1,000 records, 96 starts without data, 16
@@ -1202,9 +1207,12 @@ Test                           Issue
                                a start received without data, so every ``/S/`` placed there is
                                in no record and no count. The test passes on a trial merge with
                                the receiver change.
-``test-top-axierr-markers``    after an error response with builder markers in staging, the
-                               DMA restarts but no record or marker reaches the ring, PK_MARKERS
-                               stays 0 and every later record is dropped (8,087)
+``test-top-axierr-markers``    the DMA error marker of this release counts a builder marker lost
+                               to the error as one record of 32 octets, so the frames it stood
+                               for are in no count. The test passes on a trial merge with the
+                               packer's change. In an earlier form of the test, with no record
+                               arriving after staging restarted, the error marker was never
+                               written, on this release and with the change.
 ``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
                                errors on port 3 (3.1), the case of
                                ``test-top-gate-late-base`` drawn by its random lists there,

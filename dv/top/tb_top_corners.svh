@@ -533,9 +533,15 @@
       end
     join
 
-    // Frames after the restart, so capture is seen to run again
+    // Frames over 10 us after the restart, so capture is seen to run again.
+    // Those that arrive before staging restarts are dropped into the error
+    // marker. They are 64 octets long, as the storm's, for the octet count
+    // of the drops.
     while (restarts == 0 && $realtime < until_fs + 40000.0e6) @(posedge core_clk);
-    traffic_all(5000.0, 4'b1111);
+    for (int n = 0; n < 20; n++) begin
+      for (int p = 0; p < PORTS; p++) void'(send_express(p, 64));
+      repeat (200) @(posedge core_clk);
+    end
     drain();
     check(u_mem.errors_sent == 1, $sformatf("%0d error responses sent", u_mem.errors_sent));
     check(buffers_error == 1, $sformatf("%0d error completions", buffers_error));
