@@ -141,8 +141,9 @@
     list.base = base;
   endfunction
 
-  // Outcome a test asks of a commit. GATE_BY_RULE leaves it to the model's
-  // lead rule, which the other two must agree with.
+  // Outcome a test asks of a commit, and the model's verdict. GATE_BY_RULE
+  // leaves the outcome to the lead rule, which must agree with the other
+  // two, and a verdict of GATE_EITHER within its margin accepts both.
   localparam int GATE_REFUSE  = 0;
   localparam int GATE_ACCEPT  = 1;
   localparam int GATE_BY_RULE = 2;
