@@ -1064,7 +1064,8 @@ Target                         Result  Figures
                                        25,088 octets) in builder markers dropped in staging, 2,893
                                        line events dropped by the packer, PK_DROPS and
                                        PK_DROP_OCTETS as expected
-``test-top-axierr-markers``    fail    no record or marker after the restart (3.2); on a trial merge
+``test-top-axierr-markers``    fail    the packer markers count 9,137 records where 9,465 are missing,
+                                       PK_DROP_OCTETS 170,080 against 172,000; on a trial merge
                                        with the packer's change it passes, 5,280 records (592
                                        frames, 37,888 octets) of builder markers lost to the error
                                        counted in the DMA error marker, 9,465 records in packer
