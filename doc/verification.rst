@@ -269,7 +269,7 @@ Target                          What it checks                                  
                                 of 96,710 ns and an extension of 67,755 ns, and a
                                 second list committed under traffic whose change
                                 falls in the first cycle within the extension, so
-                                its hold would start before the commit; the
+                                its hold would start before the commit, then the
                                 commit refused with REFUSED and REFUSALS, the
                                 operational registers and every record's gate bits
                                 after it from the long list, no record in a held
@@ -341,22 +341,22 @@ Target                          What it checks                                  
                                 ``test-top-dropwire``
 ``test-top-axierr-markers``     SLVERR on a data burst late in the storm with       DMA error marker,
                                 frames while the host memory runs, so the lost      builder markers
-                                buffers hold builder markers that count frames;
-                                error completion, restart, marker first, and the
-                                DMA error marker, PK_DROPS and PK_DROP_OCTETS
-                                counting the records and octets those markers
-                                stood for, 64-octet frames over 10 us after the
-                                restart
+                                buffers hold builder markers that count frames,
+                                then error completion, restart, marker first,
+                                and the DMA error marker, PK_DROPS and
+                                PK_DROP_OCTETS counting the records and octets
+                                those markers stood for, 64-octet frames over
+                                10 us after the restart
 ``test-top-hidden-start``       on every port between line-rate traffic, a short    receiver,
                                 mPacket B whose ``/S/`` shares a word with the      exactly once
                                 ``/T/`` before it and is refused, an mPacket C
                                 with its ``/S/`` in the first or second word after
                                 B's, short or not, and a frame D after C's
-                                delivery words; B and C recorded without data, D
-                                with its data, no drop; in a third of the rounds
-                                B and C of their headers alone and a third
-                                ``/S/`` while C waits, counted in an error line
-                                event
+                                delivery words, B and C recorded without data, D
+                                with its data, no drop, and in a third of the
+                                rounds B and C of their headers alone and a
+                                third ``/S/`` while C waits, counted in an error
+                                line event
 ``test-model``                  the analysis model against hand-computed cases      environment
                                 (CRC-64 check value, hashes, fragment-count wrap,
                                 truncated and extended last cycles, changes and
@@ -1031,10 +1031,10 @@ Target                         Result  Figures
 ``test-top-gate-step``         pass    gate bits and time left code of 1,215 records checked, 8
                                        frames across a step or change, two step markers
 ``test-top-gate-late-base``    fail    the second commit accepted (the old list departs 10.6 us
-                                       before it), 50 model errors on port 3 after its change; on a
+                                       before it), 50 model errors on port 3 after its change. On a
                                        trial merge with the gate mirror's change it passes, 1,394
                                        records checked, none in a held entry
-``test-top-gate-late-accept``  fail    the commits 343 ns inside the lead accepted; on a trial merge
+``test-top-gate-late-accept``  fail    the commits 343 ns inside the lead accepted. On a trial merge
                                        with the gate mirror's change it passes, four refused 383 to
                                        385 ns inside the lead, four accepted 116 to 1,315 ns after
                                        it, 1,618 records checked, 29 in a held entry
@@ -1065,13 +1065,13 @@ Target                         Result  Figures
                                        line events dropped by the packer, PK_DROPS and
                                        PK_DROP_OCTETS as expected
 ``test-top-axierr-markers``    fail    the packer markers count 9,137 records where 9,465 are missing,
-                                       PK_DROP_OCTETS 170,080 against 172,000; on a trial merge
+                                       PK_DROP_OCTETS 170,080 against 172,000. On a trial merge
                                        with the packer's change it passes, 5,280 records (592
                                        frames, 37,888 octets) of builder markers lost to the error
                                        counted in the DMA error marker, 9,465 records in packer
                                        markers as PK_DROPS gives
 ``test-top-hidden-start``      fail    every mPacket placed after a start received without data in
-                                       no record and no count; on a trial merge with the receiver
+                                       no record and no count. On a trial merge with the receiver
                                        change it passes, 1,000 records, 96 starts without data, 16
                                        discarded starts in error line events
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
