@@ -1210,8 +1210,7 @@ Test                           Issue
                                the receiver change.
 ``test-top-axierr-markers``    the DMA error marker of this release counts a builder marker lost
                                to the error as one record of 32 octets, so the frames it stood
-                               for are in no count, and staging does not restart while dropped
-                               records keep arriving. The test passes on a trial merge with the
+                               for are in no count. The test passes on a trial merge with the
                                packer's change.
 ``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
                                errors on port 3 (3.1), the case of
