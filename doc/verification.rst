@@ -1066,10 +1066,10 @@ Target                         Result  Figures
                                        PK_DROP_OCTETS as expected
 ``test-top-axierr-markers``    fail    the packer markers count 9,137 records where 9,465 are missing,
                                        PK_DROP_OCTETS 170,080 against 172,000. On a trial merge
-                                       with the packer's change it passes, 5,280 records (592
-                                       frames, 37,888 octets) of builder markers lost to the error
-                                       counted in the DMA error marker, 9,465 records in packer
-                                       markers as PK_DROPS gives
+                                       with the packer's change it passes, 552 records (64 frames,
+                                       4,096 octets) of builder markers lost to the error counted
+                                       in the DMA error marker, 990 records in packer markers as
+                                       PK_DROPS gives
 ``test-top-hidden-start``      fail    every mPacket placed after a start received without data in
                                        no record and no count. On a trial merge with the receiver
                                        change it passes, 1,000 records, 96 starts without data, 16
