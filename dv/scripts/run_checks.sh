@@ -3,14 +3,21 @@
 # run_checks.sh : run make targets and summarize against known issues
 # =============================================================================
 # usage: run_checks.sh JOBS TARGET...
-# A target listed in dv/known_issues.txt may fail without failing the run.
-# Every other target must pass. The last line counts passes and failures.
+# Targets start in the order given, so the longest should come first. A
+# target listed in dv/known_issues.txt may fail without failing the run. The
+# summary gives each target's wall time and CPU time (user plus system of
+# make and everything it started), then the totals.
 set -u
 jobs=$1; shift
 root=$(pwd)
 results=$(mktemp -d)
 known=$(grep -v '^#' "$root/dv/known_issues.txt" 2>/dev/null | awk 'NF {print $1}')
+run_start=$(date +%s)
 
+# One target
+# The CPU time is the shell's child time after make returns, which holds
+# every process below make that was waited for. The builtin must run in
+# this shell, not in a command substitution, to see them.
 run_one() {
     target=$1
     log="$results/$target.log"
@@ -20,29 +27,53 @@ run_one() {
     else
         status=fail
     fi
-    echo "$status $(( $(date +%s) - start ))" >"$results/$target.status"
+    wall=$(( $(date +%s) - start ))
+    times >"$results/$target.times"
+    cpu=$(awk 'NR == 2 {
+        total = 0
+        for (field = 1; field <= 2; field++) {
+            split($field, part, "m")
+            sub("s", "", part[2])
+            total += part[1] * 60 + part[2]
+        }
+        printf "%d", total + 0.5
+    }' "$results/$target.times")
+    echo "$status $wall ${cpu:-0}" >"$results/$target.status"
 }
 export -f run_one
 export results
 
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+run_wall=$(( $(date +%s) - run_start ))
 
-passed=0; failed=0; known_failed=0
+# Summary
+passed=0; failed=0; known_failed=0; cpu_total=0
+minutes() { printf '%d:%02d' $(( $1 / 60 )) $(( $1 % 60 )); }
+
+printf '%-6s %-36s %8s %8s\n' result check wall cpu
 for target in "$@"; do
-    read -r status seconds <"$results/$target.status"
+    if ! read -r status seconds cpu <"$results/$target.status" 2>/dev/null; then
+        status=fail; seconds=0; cpu=0
+        echo "no result" >>"$results/$target.log"
+    fi
+    cpu_total=$(( cpu_total + cpu ))
     if [ "$status" = pass ]; then
         passed=$((passed + 1))
-        echo "PASS   $target (${seconds} s)"
+        label=PASS
     elif echo "$known" | grep -qx "$target"; then
         known_failed=$((known_failed + 1))
-        echo "KNOWN  $target (${seconds} s) fails as listed in dv/known_issues.txt"
+        label=KNOWN
     else
         failed=$((failed + 1))
-        echo "FAIL   $target (${seconds} s)"
+        label=FAIL
+    fi
+    printf '%-6s %-36s %8s %8s\n' "$label" "$target" "$(minutes "$seconds")" "$(minutes "$cpu")"
+    if [ "$label" = FAIL ]; then
         tail -n 25 "$results/$target.log" | sed 's/^/    /'
     fi
 done
-echo "known issues: $known_failed listed targets failed"
+printf '%-6s %-36s %8s %8s\n' "" "total ($jobs at a time)" "$(minutes "$run_wall")" "$(minutes "$cpu_total")"
+echo "known issues: $known_failed listed targets failed (dv/known_issues.txt)"
 echo "checks: $passed passed, $failed failed"
 rm -rf "$results"
 [ "$failed" -eq 0 ]
