@@ -10,6 +10,7 @@ MODELS_F  := dv/models/models.f
 SEEDS     ?= 1
 MUTANT_JOBS ?= $(shell nproc)
 JOBS      ?= $(shell nproc)
+SEED_LIST ?=
 
 include tools/tools.mk
 
@@ -67,9 +68,10 @@ test:
 
 test-units: $(addprefix test-unit-,$(UNIT_TESTS))
 
-# One testbench folder on each of its seeds (arguments: folder, build folder)
+# One testbench folder on each of its seeds (arguments: folder, build folder).
+# SEED_LIST replaces the folder's seeds, as a mutant row may ask.
 define run_seeded
-	@seeds="$$(cat $(1)/seeds 2>/dev/null || echo $(SEEDS))"; \
+	@seeds="$(or $(SEED_LIST),$$(cat $(1)/seeds 2>/dev/null || echo $(SEEDS)))"; \
 	init="$$(cat $(1)/random_init 2>/dev/null)"; \
 	for s in $$seeds; do \
 	    flags=""; [ -z "$$init" ] || flags="$(call SIM_RANDOM_INIT,$$s,$$init)"; \

@@ -16,7 +16,8 @@ equiv: applies each row of equiv.csv to a copy of its module and proves the
       copy equal to the original, with eqy and no constraint on the inputs,
       or for a row that names a reset with a SymbiYosys miter that starts
       both copies in one state, asserts the reset in the first cycle and
-      leaves every input free after it.
+      leaves every input free after it. Every row has a time limit, and a
+      row that reaches it is not proved.
 """
 
 import argparse
@@ -25,9 +26,11 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
@@ -251,17 +254,24 @@ def run_row(row, work_root):
     copy_tree(folder)
     if not apply_row(row, folder):
         return row, "line-gone", ""
+    # The whole design must still elaborate. slang takes seconds where a
+    # Verilator lint of the design takes two minutes of one core. A constant
+    # index beyond an array is only a warning, as in Verilator and the
+    # simulator, because a loop bound mutant makes one.
     build = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Irtl/include", "-f", "rtl/isl_tsn_analyzer.f",
-         "-f", "dv/models/models.f", "--top-module", "isl_tsn_analyzer"],
+        ["slang", "--top", "isl_tsn_analyzer", "-Irtl/include", "-f", "rtl/isl_tsn_analyzer.f",
+         "-f", "dv/models/models.f", "--error-limit", "20", "-Wno-error=index-oob", "-Wno-error=range-oob"],
         cwd=folder,
         capture_output=True,
         text=True,
     )
     if build.returncode != 0:
         return row, "build-error", build.stdout + build.stderr
+
+    # The test column is a make target, optionally followed by make variables
+    # that shorten it (a seed list or a plusarg).
     result = subprocess.run(
-        ["make", "-C", folder, row["test"], "BUILD=build"],
+        ["make", "-C", folder] + row["test"].split() + ["BUILD=build"],
         capture_output=True,
         text=True,
     )
@@ -272,6 +282,36 @@ def run_row(row, work_root):
 
 
 EQUIV_TABLE = os.path.join(ROOT, "dv", "mutants", "equiv.csv")
+
+# Seconds allowed to a row of equiv.csv whose limit column is empty
+EQUIV_LIMIT = 600
+
+
+def run_limited(command, folder, limit):
+    """Run a command in its own process group and stop the group at the limit.
+
+    Returns the exit code, or None when the limit was reached, and the output.
+    """
+    process = subprocess.Popen(
+        command,
+        cwd=folder,
+        stdout=subprocess.PIPE,
+        stderr=subprocess.STDOUT,
+        text=True,
+        start_new_session=True,
+    )
+    try:
+        output, _ = process.communicate(timeout=limit)
+        return process.returncode, output
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return None, output + "\nstopped at the limit of %d s\n" % limit
+
+
+def equiv_limit(spec):
+    value = (spec.get("limit") or "").strip()
+    return int(value) if value else EQUIV_LIMIT
 
 EQUIV_CONFIG = """[gold]
 {models}read_verilog -sv -I{include} {gold}
@@ -335,16 +375,14 @@ def equiv_row(row, spec, work_root):
                 match=match,
             )
         )
-    result = subprocess.run(
-        ["eqy", "-f", "-j", "2", "-d", os.path.join(folder, "work"), config],
-        cwd=folder,
-        capture_output=True,
-        text=True,
+    returncode, log = run_limited(
+        ["eqy", "-f", "-j", "2", "-d", os.path.join(folder, "work"), config], folder, equiv_limit(spec)
     )
-    log = result.stdout + result.stderr
     with open(os.path.join(folder, "eqy.log"), "w") as handle:
         handle.write(log)
-    proved = result.returncode == 0 and "Successfully proved designs equivalent" in log
+    if returncode is None:
+        return row, "timed-out"
+    proved = returncode == 0 and "Successfully proved designs equivalent" in log
     return row, ("proved" if proved else "not-proved")
 
 
@@ -605,21 +643,24 @@ def reset_row(row, spec, folder, files, models):
         settings = {"mode": "bmc\ndepth %d" % int(spec["depth"]), "engine": "bmc3"}
     with open(config, "w") as handle:
         handle.write(RESET_SBY.format(**settings))
-    result = subprocess.run(
-        ["sby", "-f", "-d", os.path.join(folder, "work"), config],
-        cwd=folder,
-        capture_output=True,
-        text=True,
-    )
+    returncode, log = run_limited(["sby", "-f", "-d", os.path.join(folder, "work"), config], folder, equiv_limit(spec))
     with open(os.path.join(folder, "sby.log"), "w") as handle:
-        handle.write(result.stdout + result.stderr)
+        handle.write(log)
+    if returncode is None:
+        return row, "timed-out"
     try:
         with open(os.path.join(folder, "work", "status")) as handle:
             status = handle.read().split()
     except OSError:
         status = []
-    proved = result.returncode == 0 and status[:1] == ["PASS"]
+    proved = returncode == 0 and status[:1] == ["PASS"]
     return row, ("proved" if proved else "not-proved")
+
+
+def timed(function, *args):
+    start = time.monotonic()
+    result = function(*args)
+    return result, time.monotonic() - start
 
 
 def command_equiv(args):
@@ -635,10 +676,10 @@ def command_equiv(args):
     work_root = os.path.join(ROOT, "build", "mutants", "equiv")
     os.makedirs(work_root, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda spec: equiv_row(rows[spec["id"]], spec, work_root), specs))
+        results = list(pool.map(lambda spec: timed(equiv_row, rows[spec["id"]], spec, work_root), specs))
     proved = 0
-    for row, verdict in results:
-        print("mutant %3s %-12s %s:%s %s" % (row["id"], verdict, row["file"], row["line"], row["operator"]))
+    for (row, verdict), seconds in results:
+        print("mutant %3s %-12s %s:%s %s (%d s)" % (row["id"], verdict, row["file"], row["line"], row["operator"], seconds))
         proved += verdict == "proved"
     print("equivalence: %d proved, %d not proved" % (proved, len(results) - proved))
     return 0 if proved == len(results) and results else 1
@@ -653,10 +694,13 @@ def command_run(args):
     work_root = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work_root, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, work_root), selected))
+        results = list(pool.map(lambda row: timed(run_row, row, work_root), selected))
     killed = survived = other = 0
-    for row, verdict, _ in results:
-        print("mutant %3s %-10s %-12s %s:%s %s" % (row["id"], row["class"], verdict, row["file"], row["line"], row["test"]))
+    for (row, verdict, _), seconds in results:
+        print(
+            "mutant %3s %-10s %-12s %s:%s %s (%d s)"
+            % (row["id"], row["class"], verdict, row["file"], row["line"], row["test"], seconds)
+        )
         if verdict == "killed":
             killed += 1
         elif verdict == "survived":
