@@ -72,7 +72,7 @@ COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),c
                    $(foreach u,$(COV_UNITS),$(foreach s,$(shell cat dv/unit/$(u)/seeds 2>/dev/null || echo 1), \
                    cov-run-unit-$(u)-$(s)))
 
-.PHONY: coverage cov-runs
+.PHONY: coverage cov-runs $(addprefix cov-build-,$(COV_TOP_BENCHES))
 
 # Every run is tried and the data of the passing ones is judged, so the
 # figures are reported even when a build or run fails. The target then fails.
@@ -107,12 +107,21 @@ cov_models = mkdir -p $(2) && for file in $(1); do \
                  gcc -O2 -Idv/model -c $$file -o $(2)/$$(basename $$file .c).o || exit 1; done
 cov_objects = $(addprefix $(abspath $(2))/,$(notdir $(patsubst %.c,%.o,$(1))))
 
+# test-top-verilator runs its tests on the build of tb_top, so make ci
+# compiles each testbench under Verilator once. Both checks may ask for it at
+# the same time, and the second then waits for the first one's build.
 $(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_TOP_BENCHES))): $(COV_DIR)/%/Vtb:
-	@mkdir -p $(@D)
-	@$(call cov_models,$(COV_C_$*),$(@D)/models)
+	@dv/scripts/build_once.sh $@ $(MAKE) --no-print-directory cov-build-$*
+
+test-top-verilator: $(COV_DIR)/top/Vtb
+
+$(addprefix cov-build-,$(COV_TOP_BENCHES)): cov-build-%:
+	@mkdir -p $(COV_DIR)/$*
+	@$(call cov_models,$(COV_C_$*),$(COV_DIR)/$*/models)
 	verilator $(COV_VL_FLAGS) $(COV_OPTS_$*) -f $(COV_FILES_$*) $(COV_VL_FILES) \
-	    $(call cov_objects,$(COV_C_$*),$(@D)/models) -LDFLAGS -lz --top-module tb_$* -o Vtb -Mdir $(@D) \
-	    > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build of tb_$*"; exit 1; }
+	    $(call cov_objects,$(COV_C_$*),$(COV_DIR)/$*/models) -LDFLAGS -lz --top-module tb_$* -o Vtb \
+	    -Mdir $(COV_DIR)/$* > $(COV_DIR)/$*/build.log 2>&1 \
+	    || { tail -n 30 $(COV_DIR)/$*/build.log; echo "FAIL: coverage build of tb_$*"; exit 1; }
 
 $(foreach u,$(COV_UNITS),$(eval $(COV_DIR)/unit/$(u)/Vtb: $(wildcard dv/unit/$(u)/*)))
 

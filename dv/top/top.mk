@@ -157,7 +157,9 @@ VL_TOP_FLAGS := --binary --timing +1364-2005ext+v -fno-inline-funcs -Wno-IMPURE 
                 -Irtl/include -Idv/top -I$(BUILD)/top/sw -CFLAGS -I$(abspath dv/model) \
                 -LDFLAGS -lz --top-module tb_top -o tb_top -j $(VL_JOBS)
 
-# Tests run by test-top-verilator (name:seed)
+# Tests run by test-top-verilator (name:seed). They run on the coverage build
+# of tb_top (cover.mk), with assertions on, so that the testbench is compiled
+# under Verilator once in make ci.
 VL_TOP_RUNS  := smoke:1 bufends:8 timer:9 closetable:24 config:19
 
 verilate-top: $(TOP_REGS)
@@ -166,17 +168,18 @@ verilate-top: $(TOP_REGS)
 	    || { tail -n 30 $(VL_TOP_DIR)/build.log; exit 1; }
 	grep -E "^- Verilator: Walltime" $(VL_TOP_DIR)/build.log
 
-# name, seed, binary folder
-vl_top_run = mkdir -p $(3)/$(1) && $(3)/tb_top +test=$(1) +verilator+seed+$(2) \
+# name, seed, output folder, binary
+vl_top_run = mkdir -p $(3)/$(1) && $(4) +test=$(1) +verilator+seed+$(2) \
+             +verilator+coverage+file+$(3)/$(1)/coverage_seed$(2).dat \
              +ring_dump=$(3)/$(1)/ring_seed$(2).txt > $(3)/$(1)/run_seed$(2).log 2>&1; \
              grep -q "TEST PASSED" $(3)/$(1)/run_seed$(2).log \
              || { tail -n 30 $(3)/$(1)/run_seed$(2).log; echo "FAIL: $(1) seed $(2) under Verilator"; exit 1; }; \
              grep -E "^MEASURE" $(3)/$(1)/run_seed$(2).log; echo "PASS: $(1) seed $(2) under Verilator"
 
-test-top-verilator: verilate-top
+test-top-verilator:
 	@for run in $(VL_TOP_RUNS); do \
 	    name=$${run%%:*}; seed=$${run##*:}; \
-	    $(call vl_top_run,$$name,$$seed,$(VL_TOP_DIR)) || exit 1; \
+	    $(call vl_top_run,$$name,$$seed,$(VL_TOP_DIR),$(COV_DIR)/top/Vtb) || exit 1; \
 	done
 	python3 dv/scripts/ring2pcapng.py $(VL_TOP_DIR)/timer/ring_seed9.txt \
 	    $(VL_TOP_DIR)/timer/ring.pcapng --check
@@ -185,6 +188,6 @@ verilate-top-selftest: $(TOP_REGS)
 	mkdir -p $(VL_TOP_DIR)-env && verilator $(VL_TOP_FLAGS) +define+TB_NO_DUT -f dv/top/files_env.f \
 	    $(TOP_MODEL) -Mdir $(VL_TOP_DIR)-env > $(VL_TOP_DIR)-env/build.log 2>&1 \
 	    || { tail -n 30 $(VL_TOP_DIR)-env/build.log; exit 1; }
-	@$(call vl_top_run,selftest,1,$(VL_TOP_DIR)-env)
+	@$(call vl_top_run,selftest,1,$(VL_TOP_DIR)-env,$(VL_TOP_DIR)-env/tb_top)
 
 .PHONY: verilate-top verilate-top-selftest test-top-verilator
