@@ -30,9 +30,25 @@ all: lint test elab
 
 TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(INTEG_TESTS) $(TOP_TESTS) $(TRIG_TESTS) $(ANL_TESTS)
 
-# The checks that every landing runs
-ci:
-	@dv/scripts/run_checks.sh $(JOBS) lint elab $(TEST_TARGETS) mutants mutants-equiv formal coverage
+# -----------------------------------------------------------------------------
+# Checks of every landing
+# -----------------------------------------------------------------------------
+# The longest checks start first. Those that run jobs of their own get a
+# share of the cores, and the tests fill the rest.
+CI_JOBS        ?= $(JOBS)
+CI_COV_JOBS    ?= 3
+CI_FORMAL_JOBS ?= 3
+CI_MUTANT_JOBS ?= 3
+CI_LONG        := coverage formal mutants mutants-equiv test-integ-smoke test-anl-sid lint
+CI_TOP_LEVEL    = $(filter-out test-top-verilator,$(TOP_TESTS)) $(TRIG_TESTS) $(ANL_TESTS) $(INTEG_TESTS)
+CI_CHECKS       = $(CI_LONG) $(filter-out $(CI_LONG),$(CI_TOP_LEVEL) test-top-verilator \
+                  $(addprefix test-unit-,$(UNIT_TESTS)) elab)
+
+# The register headers are written before the checks start, because
+# every top-level check needs them and parallel makes would each write them.
+ci: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
+	@COV_JOBS=$(CI_COV_JOBS) FORMAL_JOBS=$(CI_FORMAL_JOBS) MUTANT_JOBS=$(CI_MUTANT_JOBS) \
+	    dv/scripts/run_checks.sh $(CI_JOBS) $(CI_CHECKS)
 
 # -----------------------------------------------------------------------------
 # Lint
