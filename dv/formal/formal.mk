@@ -10,10 +10,16 @@ FORMAL_JOBS  ?= 2
 FORMAL_SBY     := $(wildcard $(FORMAL_DIR)/*/*.sby)
 FORMAL_TARGETS := $(foreach f,$(FORMAL_SBY),formal-$(notdir $(patsubst %/,%,$(dir $(f))))-$(basename $(notdir $(f))))
 
+# The longest proofs start first
+FORMAL_LONG  := formal-trigger_seq-chain_fire formal-trigger_seq-chain_reach \
+                formal-capture_packer-packer_count formal-capture_packer-packer_reach \
+                formal-event_lane-lane_due formal-event_lane-lane_order
+FORMAL_ORDER := $(filter $(FORMAL_TARGETS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_TARGETS))
+
 .PHONY: formal $(FORMAL_TARGETS)
 
 formal:
-	@dv/scripts/run_checks.sh $(FORMAL_JOBS) $(FORMAL_TARGETS)
+	@dv/scripts/run_checks.sh $(FORMAL_JOBS) $(FORMAL_ORDER)
 
 # A proof passes only when sby reports PASS; FAIL, UNKNOWN, ERROR and a
 # missing tool all fail the target.
