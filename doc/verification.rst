@@ -1127,7 +1127,13 @@ Verilator copied every task and function body into each place it is called,
 and the testbench's helpers call each other in layers. With inlining turned
 off and the generated code split into smaller functions the build takes about
 two minutes on two cores, and ``make test`` runs smoke, bufends, timer,
-closetable and config under it.
+closetable and config under it. These runs use the coverage build of
+``tb_top`` (2.6), with assertions and cover points compiled in, so that
+``make ci`` compiles the testbench under Verilator once. That build took 14
+minutes of processor time, of which Verilator itself took 75 s and the C++
+compiler the rest. When ``test-top-verilator`` and ``make coverage`` ask for
+the build at the same time, the second waits for the first one's build and
+uses it.
 
 The config test had stopped under Verilator at 282.88 ns on the register
 checker's ``a_lag_never_rises``, in the cycle after an apply that raises port
