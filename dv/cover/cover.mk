@@ -24,6 +24,10 @@ COV_VL_UNIT_FLAGS_event_merger := -fno-inline
 # Cover points and exclusions, read after the testbench's own files
 COV_VL_FILES  := -f dv/cover/cover.f dv/cover/exclusions.vlt
 
+# Verilator's run-time objects are compiled once and copied into later builds
+COV_VERILATOR = OBJCACHE_DIR=$(abspath $(COV_DIR))/objcache verilator \
+                -MAKEFLAGS OBJCACHE=$(abspath dv/scripts/objcache.sh)
+
 # -----------------------------------------------------------------------------
 # Testbenches
 # -----------------------------------------------------------------------------
@@ -118,7 +122,7 @@ test-top-verilator: $(COV_DIR)/top/Vtb
 $(addprefix cov-build-,$(COV_TOP_BENCHES)): cov-build-%:
 	@mkdir -p $(COV_DIR)/$*
 	@$(call cov_models,$(COV_C_$*),$(COV_DIR)/$*/models)
-	verilator $(COV_VL_FLAGS) $(COV_OPTS_$*) -f $(COV_FILES_$*) $(COV_VL_FILES) \
+	$(COV_VERILATOR) $(COV_VL_FLAGS) $(COV_OPTS_$*) -f $(COV_FILES_$*) $(COV_VL_FILES) \
 	    $(call cov_objects,$(COV_C_$*),$(COV_DIR)/$*/models) -LDFLAGS -lz --top-module tb_$* -o Vtb \
 	    -Mdir $(COV_DIR)/$* > $(COV_DIR)/$*/build.log 2>&1 \
 	    || { tail -n 30 $(COV_DIR)/$*/build.log; echo "FAIL: coverage build of tb_$*"; exit 1; }
@@ -128,7 +132,7 @@ $(foreach u,$(COV_UNITS),$(eval $(COV_DIR)/unit/$(u)/Vtb: $(wildcard dv/unit/$(u
 $(COV_DIR)/unit/%/Vtb: $(COV_SOURCES)
 	@mkdir -p $(@D)
 	@$(call cov_models,$(wildcard dv/unit/$*/*.c),$(@D)/models)
-	verilator $(COV_VL_FLAGS) $(COV_VL_UNIT_FLAGS_$*) -Idv/unit/$* -f dv/unit/$*/files.f $(COV_VL_FILES) \
+	$(COV_VERILATOR) $(COV_VL_FLAGS) $(COV_VL_UNIT_FLAGS_$*) -Idv/unit/$* -f dv/unit/$*/files.f $(COV_VL_FILES) \
 	    $(call cov_objects,$(wildcard dv/unit/$*/*.c),$(@D)/models) --top-module tb -o Vtb -Mdir $(@D) \
 	    > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build of unit $*"; exit 1; }
 
