@@ -109,7 +109,7 @@ mutants-all:
 
 # Rows proved equal to the original by the equivalence checker (equiv.csv)
 mutants-equiv:
-	python3 dv/mutants/mutants.py equiv --jobs 1
+	python3 dv/mutants/mutants.py equiv --jobs 2
 
 # -----------------------------------------------------------------------------
 # Elaboration check, synthesis and layout

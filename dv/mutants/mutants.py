@@ -283,8 +283,9 @@ def run_row(row, work_root):
 
 EQUIV_TABLE = os.path.join(ROOT, "dv", "mutants", "equiv.csv")
 
-# Seconds allowed to a row of equiv.csv whose limit column is empty
-EQUIV_LIMIT = 600
+# Seconds allowed to a row of equiv.csv with no limit column of its own. Row
+# 55, the longest, took 16 minutes on a loaded machine.
+EQUIV_LIMIT = 1800
 
 
 def run_limited(command, folder, limit):
