@@ -36,9 +36,10 @@ TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(INTEG_TESTS) $(TOP_TESTS)
 # The longest checks start first. Those that run jobs of their own get a
 # share of the cores, and the tests fill the rest.
 CI_JOBS        ?= $(JOBS)
-CI_COV_JOBS    ?= 3
-CI_FORMAL_JOBS ?= 3
-CI_MUTANT_JOBS ?= 3
+CI_SHARE       := $(if $(filter 1 2,$(JOBS)),$(JOBS),3)
+CI_COV_JOBS    ?= $(CI_SHARE)
+CI_FORMAL_JOBS ?= $(CI_SHARE)
+CI_MUTANT_JOBS ?= $(CI_SHARE)
 CI_LONG        := coverage formal mutants mutants-equiv test-integ-smoke test-anl-sid lint
 CI_TOP_LEVEL    = $(filter-out test-top-verilator,$(TOP_TESTS)) $(TRIG_TESTS) $(ANL_TESTS) $(INTEG_TESTS)
 CI_CHECKS       = $(CI_LONG) $(filter-out $(CI_LONG),$(CI_TOP_LEVEL) test-top-verilator \
