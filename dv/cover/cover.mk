@@ -24,9 +24,10 @@ COV_VL_UNIT_FLAGS_event_merger := -fno-inline
 # Cover points and exclusions, read after the testbench's own files
 COV_VL_FILES  := -f dv/cover/cover.f dv/cover/exclusions.vlt
 
-# Verilator's run-time objects are compiled once and copied into later builds
+# Verilator's run-time objects are compiled once and copied into later builds.
+# Options given to its make replace the job count, so that is given again.
 COV_VERILATOR = OBJCACHE_DIR=$(abspath $(COV_DIR))/objcache verilator \
-                -MAKEFLAGS OBJCACHE=$(abspath dv/scripts/objcache.sh)
+                -MAKEFLAGS "-j $(COV_VL_JOBS)" -MAKEFLAGS OBJCACHE=$(abspath dv/scripts/objcache.sh)
 
 # -----------------------------------------------------------------------------
 # Testbenches
@@ -80,7 +81,9 @@ COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),c
 
 # Every run is tried and the data of the passing ones is judged, so the
 # figures are reported even when a build or run fails. The target then fails.
-coverage:
+# The register headers come first, so that the three top-level builds can
+# start at once.
+coverage: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
 	@rm -rf $(COV_DIR)/data && mkdir -p $(COV_DIR)/data
 	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs; runs=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
