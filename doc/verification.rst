@@ -166,6 +166,14 @@ Every test is a make target with a fixed seed and passes only when the
 simulator exits 0 and the log holds ``TEST PASSED``, which the testbench prints
 only with no mismatch and more checks than the test's minimum.
 
+``make ci`` runs lint, the elaboration check, every test target, the mutants,
+their equivalence runs, the proofs and coverage, the longest first and as many
+at a time as the machine has cores. Coverage, the proofs and the mutants run
+up to three jobs each. The summary gives each check's result, wall time and
+processor time (user and system time of the check and every process it
+started), and the totals. The simulator runs one thread per test, because the
+checks side by side already fill the cores.
+
 The following table lists the tests.
 
 ============================  ==================================================  ==================
