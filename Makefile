@@ -10,6 +10,7 @@ MODELS_F  := dv/models/models.f
 SEEDS     ?= 1
 MUTANT_JOBS ?= $(shell nproc)
 JOBS      ?= $(shell nproc)
+SEED_LIST ?=
 
 include tools/tools.mk
 
@@ -29,9 +30,26 @@ all: lint test elab
 
 TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(INTEG_TESTS) $(TOP_TESTS) $(TRIG_TESTS) $(ANL_TESTS)
 
-# The checks that every landing runs
-ci:
-	@dv/scripts/run_checks.sh $(JOBS) lint elab $(TEST_TARGETS) mutants mutants-equiv formal coverage
+# -----------------------------------------------------------------------------
+# Checks of every landing
+# -----------------------------------------------------------------------------
+# The longest checks start first. Those that run jobs of their own get a
+# share of the cores, and the tests fill the rest.
+CI_JOBS        ?= $(JOBS)
+CI_SHARE       := $(if $(filter 1 2,$(JOBS)),$(JOBS),3)
+CI_COV_JOBS    ?= $(CI_SHARE)
+CI_FORMAL_JOBS ?= $(CI_SHARE)
+CI_MUTANT_JOBS ?= $(CI_SHARE)
+CI_LONG        := coverage formal mutants mutants-equiv test-integ-smoke test-anl-sid lint
+CI_TOP_LEVEL    = $(filter-out test-top-verilator,$(TOP_TESTS)) $(TRIG_TESTS) $(ANL_TESTS) $(INTEG_TESTS)
+CI_CHECKS       = $(CI_LONG) $(filter-out $(CI_LONG),$(CI_TOP_LEVEL) test-top-verilator \
+                  $(addprefix test-unit-,$(UNIT_TESTS)) elab)
+
+# The register headers are written before the checks start, because
+# every top-level check needs them and parallel makes would each write them.
+ci: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
+	@COV_JOBS=$(CI_COV_JOBS) FORMAL_JOBS=$(CI_FORMAL_JOBS) MUTANT_JOBS=$(CI_MUTANT_JOBS) \
+	    dv/scripts/run_checks.sh $(CI_JOBS) $(CI_CHECKS)
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -67,9 +85,10 @@ test:
 
 test-units: $(addprefix test-unit-,$(UNIT_TESTS))
 
-# One testbench folder on each of its seeds (arguments: folder, build folder)
+# One testbench folder on each of its seeds (arguments: folder, build folder).
+# SEED_LIST replaces the folder's seeds, as a mutant row may ask.
 define run_seeded
-	@seeds="$$(cat $(1)/seeds 2>/dev/null || echo $(SEEDS))"; \
+	@seeds="$(or $(SEED_LIST),$$(cat $(1)/seeds 2>/dev/null || echo $(SEEDS)))"; \
 	init="$$(cat $(1)/random_init 2>/dev/null)"; \
 	for s in $$seeds; do \
 	    flags=""; [ -z "$$init" ] || flags="$(call SIM_RANDOM_INIT,$$s,$$init)"; \
@@ -91,7 +110,7 @@ mutants-all:
 
 # Rows proved equal to the original by the equivalence checker (equiv.csv)
 mutants-equiv:
-	python3 dv/mutants/mutants.py equiv --jobs 1
+	python3 dv/mutants/mutants.py equiv --jobs 2
 
 # -----------------------------------------------------------------------------
 # Elaboration check, synthesis and layout

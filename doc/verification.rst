@@ -198,6 +198,14 @@ Every test is a make target with a fixed seed and passes only when the
 simulator exits 0 and the log holds ``TEST PASSED``, which the testbench prints
 only with no mismatch and more checks than the test's minimum.
 
+``make ci`` runs lint, the elaboration check, every test target, the mutants,
+their equivalence runs, the proofs and coverage, the longest first and as many
+at a time as the machine has cores. Coverage, the proofs and the mutants run
+up to three jobs each. The summary gives each check's result, wall time and
+processor time (user and system time of the check and every process it
+started), and the totals. The simulator runs one thread per test, because the
+checks side by side already fill the cores.
+
 The following table lists the tests.
 
 ==============================  ==================================================  ==================
@@ -1331,7 +1339,13 @@ Verilator copied every task and function body into each place it is called,
 and the testbench's helpers call each other in layers. With inlining turned
 off and the generated code split into smaller functions the build takes about
 two minutes on two cores, and ``make test`` runs smoke, bufends, timer,
-closetable and config under it.
+closetable and config under it. These runs use the coverage build of
+``tb_top`` (2.6), with assertions and cover points compiled in, so that
+``make ci`` compiles the testbench under Verilator once. That build took 14
+minutes of processor time, of which Verilator itself took 75 s and the C++
+compiler the rest. When ``test-top-verilator`` and ``make coverage`` ask for
+the build at the same time, the second waits for the first one's build and
+uses it.
 
 The config test had stopped under Verilator at 282.88 ns on the register
 checker's ``a_lag_never_rises``, in the cycle after an apply that raises port

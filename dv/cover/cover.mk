@@ -24,6 +24,11 @@ COV_VL_UNIT_FLAGS_event_merger := -fno-inline
 # Cover points and exclusions, read after the testbench's own files
 COV_VL_FILES  := -f dv/cover/cover.f dv/cover/exclusions.vlt
 
+# Verilator's run-time objects are compiled once and copied into later builds.
+# Options given to its make replace the job count, so that is given again.
+COV_VERILATOR = OBJCACHE_DIR=$(abspath $(COV_DIR))/objcache verilator \
+                -MAKEFLAGS "-j $(COV_VL_JOBS)" -MAKEFLAGS OBJCACHE=$(abspath dv/scripts/objcache.sh)
+
 # -----------------------------------------------------------------------------
 # Testbenches
 # -----------------------------------------------------------------------------
@@ -73,11 +78,13 @@ COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),c
                    $(foreach u,$(COV_UNITS),$(foreach s,$(shell cat dv/unit/$(u)/seeds 2>/dev/null || echo 1), \
                    cov-run-unit-$(u)-$(s)))
 
-.PHONY: coverage cov-runs
+.PHONY: coverage cov-runs $(addprefix cov-build-,$(COV_TOP_BENCHES))
 
 # Every run is tried and the data of the passing ones is judged, so the
 # figures are reported even when a build or run fails. The target then fails.
-coverage:
+# The register headers come first, so that the three top-level builds can
+# start at once.
+coverage: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
 	@rm -rf $(COV_DIR)/data && mkdir -p $(COV_DIR)/data
 	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs; runs=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
@@ -108,19 +115,28 @@ cov_models = mkdir -p $(2) && for file in $(1); do \
                  gcc -O2 -Idv/model -c $$file -o $(2)/$$(basename $$file .c).o || exit 1; done
 cov_objects = $(addprefix $(abspath $(2))/,$(notdir $(patsubst %.c,%.o,$(1))))
 
+# test-top-verilator runs its tests on the build of tb_top, so make ci
+# compiles each testbench under Verilator once. Both checks may ask for it at
+# the same time, and the second then waits for the first one's build.
 $(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_TOP_BENCHES))): $(COV_DIR)/%/Vtb:
-	@mkdir -p $(@D)
-	@$(call cov_models,$(COV_C_$*),$(@D)/models)
-	verilator $(COV_VL_FLAGS) $(COV_OPTS_$*) -f $(COV_FILES_$*) $(COV_VL_FILES) \
-	    $(call cov_objects,$(COV_C_$*),$(@D)/models) -LDFLAGS -lz --top-module tb_$* -o Vtb -Mdir $(@D) \
-	    > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build of tb_$*"; exit 1; }
+	@dv/scripts/build_once.sh $@ $(MAKE) --no-print-directory cov-build-$*
+
+test-top-verilator: $(COV_DIR)/top/Vtb
+
+$(addprefix cov-build-,$(COV_TOP_BENCHES)): cov-build-%:
+	@mkdir -p $(COV_DIR)/$*
+	@$(call cov_models,$(COV_C_$*),$(COV_DIR)/$*/models)
+	$(COV_VERILATOR) $(COV_VL_FLAGS) $(COV_OPTS_$*) -f $(COV_FILES_$*) $(COV_VL_FILES) \
+	    $(call cov_objects,$(COV_C_$*),$(COV_DIR)/$*/models) -LDFLAGS -lz --top-module tb_$* -o Vtb \
+	    -Mdir $(COV_DIR)/$* > $(COV_DIR)/$*/build.log 2>&1 \
+	    || { tail -n 30 $(COV_DIR)/$*/build.log; echo "FAIL: coverage build of tb_$*"; exit 1; }
 
 $(foreach u,$(COV_UNITS),$(eval $(COV_DIR)/unit/$(u)/Vtb: $(wildcard dv/unit/$(u)/*)))
 
 $(COV_DIR)/unit/%/Vtb: $(COV_SOURCES)
 	@mkdir -p $(@D)
 	@$(call cov_models,$(wildcard dv/unit/$*/*.c),$(@D)/models)
-	verilator $(COV_VL_FLAGS) $(COV_VL_UNIT_FLAGS_$*) -Idv/unit/$* -f dv/unit/$*/files.f $(COV_VL_FILES) \
+	$(COV_VERILATOR) $(COV_VL_FLAGS) $(COV_VL_UNIT_FLAGS_$*) -Idv/unit/$* -f dv/unit/$*/files.f $(COV_VL_FILES) \
 	    $(call cov_objects,$(wildcard dv/unit/$*/*.c),$(@D)/models) --top-module tb -o Vtb -Mdir $(@D) \
 	    > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; echo "FAIL: coverage build of unit $*"; exit 1; }
 
