@@ -300,6 +300,7 @@ static int              stop_counting;
 static long             stop_counted;
 static int              stop_post_count;
 static uint64_t         stop_event_ns;
+static int              stop_event_epoch;
 
 /* burst being received */
 static int           burst_port;
@@ -1711,14 +1712,23 @@ static void take_trigger(const rec_head_t *h)
     expect_eq("TRIGGER sequencer", h->port, e->sequencer, NULL);
     expect_eq("TRIGGER length", h->len, HDR_OCTETS, NULL);
     expect_eq("TRIGGER started a stop", FIELD(record_word[3], 1, 1), e->stops, NULL);
-    expect_eq("TRIGGER word 3 reserved bits", (long long)(record_word[3] >> 2), 0, NULL);
+    expect_eq("TRIGGER word 3 reserved bits 3:2", FIELD(record_word[3], 3, 2), 0, NULL);
+    expect_eq("TRIGGER word 3 reserved bits 15:8", FIELD(record_word[3], 15, 8), 0, NULL);
+    if (!h->late) {
+        /* Not late: the event epoch and time are the record's own */
+        expect_eq("TRIGGER event epoch", FIELD(record_word[3], 7, 4), h->epoch, NULL);
+        expect_eq("TRIGGER event FRAC", FIELD(record_word[3], 31, 16), (long long)h->frac, NULL);
+        expect_eq("TRIGGER fire time less DELAY",
+                  (long long)(record_word[2] - (record_word[3] >> 32)), (long long)record_word[1], NULL);
+    }
     if (fabs(seen - e->event_ns) > 2.56 + tolerance_ns)
         fail("TRIGGER event time %.3f ns, input edge at %.3f ns", seen, e->event_ns);
     if (e->stops) {
         stop_counting = 1;
         stop_counted = 0;
         stop_post_count = e->post_count;
-        stop_event_ns = record_word[1];
+        stop_event_ns = record_word[2] - (record_word[3] >> 32);
+        stop_event_epoch = FIELD(record_word[3], 7, 4);
     }
 }
 
@@ -1734,6 +1744,7 @@ static void take_stopped(const rec_head_t *h)
     expect_eq("STOPPED POST_COUNT", FIELD(record_word[2], 31, 0), stop_post_count, NULL);
     expect_eq("lane records between TRIGGER and STOPPED", stop_counted, stop_post_count, NULL);
     expect_eq("STOPPED event time", (long long)record_word[3], (long long)stop_event_ns, NULL);
+    expect_eq("STOPPED event epoch", FIELD(record_word[2], 35, 32), stop_event_epoch, NULL);
     expect_eq("STOPPED length", h->len, HDR_OCTETS, NULL);
 }
 
