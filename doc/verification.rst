@@ -577,7 +577,7 @@ Which mPackets take the old configuration right       those before the reset app
 after a core reset                                    may be captured, so they may be lost or counted.
                                                       ``test-anl-reset-core`` withdraws every burst not
                                                       yet at the pins when the reset starts
-Does a port that a core reset disabled take a SEQ    no, it reports nothing and hands over no START
+Does a port that a core reset disabled take a SEQ     no, it reports nothing and hands over no START
 for the mPackets it still receives (5.8, 6.3)         entry, so the first record of every port after
                                                       the reset has SEQ 0, as both core reset tests
                                                       check
@@ -766,8 +766,8 @@ Proof                      Property                                         Size
 ``cwb_youngest``           counter write-back buffer never holds more than  bounded to 14 cycles
                            seven rows; the lookup of a stream hits exactly
                            while a row of it waits and gives the last row
-                           inserted for it; a drain of a stream writes that
-                           row
+                           inserted for it; a drain of a stream writes
+                           that row
 ``frer_counts-``           the depth of ``cwb_youngest`` reaches seven      cover, 14 cycles
 ``cwb_reach``              rows, an insert of the stream whose row drains
                            in that cycle, and a merge
