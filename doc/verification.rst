@@ -1261,40 +1261,33 @@ Port clocks     Worst pair      Raw worst       Ports unlocked
 3.1 Coverage
 ------------
 
-The figures below are from the ``make coverage`` run of one ``make ci`` on
-the RTL with FRER beside the event lane, the last change to the sequencers'
-compare functions excepted. They count the line and branch points of
-``rtl/`` over every run that passed.
+The figures below are from the ``make coverage`` run of the latest
+``make ci``, on the RTL and testbenches of this release. They count the line
+and branch points of ``rtl/`` over every run that passed.
 
 The following table gives the coverage figures.
 
 =====================  =========================  ===========
 Figure                 Result                     Target
 =====================  =========================  ===========
-line points            97.8 % (1,815 of 1,855)    90 %
-branch points          97.0 % (3,059 of 3,152)    90 %
-cover points hit       85 of 89                   every one
+line points            98.0 % (1,849 of 1,886)    90 %
+branch points          97.5 % (3,162 of 3,244)    90 %
+cover points hit       89 of 89                   every one
 =====================  =========================  ===========
 
-The run holds 29 tests of ``tb_top``, 9 of ``tb_trig`` and 6 of ``tb_anl`` on
-the seeds of their targets, and 18 unit testbenches on each of their seeds.
-Left out are the self-tests, which run without the design, the timing tests,
-the LATCOMP limit tests and ``test-anl-sid`` for their length,
-``test-trig-latency``, ``test-anl-frer-trig``, ``test-trig-step-gate``,
-``test-anl-reset-port`` and its seventh-word case, and the unit testbenches
-of the FRER unit beside the lane (``frer``, ``frer_verdict``,
-``frer_counts``). The longest runs start first, and the three top-level builds
-start ahead of the unit builds. ``test-top-gate`` fails under Verilator alone
-with model errors on port 3 from 178 us on, where the same seed passes in the
-simulator, whose random gate lists differ. Port 3 there draws the list shape
-of ``test-top-gate-late-base``, which fails in the simulator in the same way
-(3.2). Its data is not counted, so the target fails. The four cover points of
-the FRER window (``c_frer_take_any``, ``c_frer_reset_timeout``,
-``c_frer_wrap_ahead``, ``c_frer_wrap_behind``) had no binding in that run, so
-they are not in its database. They are now bound to the verdict stages
-(2.6), and a coverage build of the ``frer_verdict`` testbench alone, seed 1,
-hits each of them (176, 335, 7 and 9 cycles). No point is excluded. The target took 39
-minutes inside ``make ci``, 99 runs passing.
+The run holds 33 tests of ``tb_top``, 11 of ``tb_trig`` and 7 of ``tb_anl`` on
+the seeds of their targets, and 59 runs of 19 unit testbenches on their seeds,
+110 runs in all, every one passing. Left out are the self-tests, which run
+without the design, the timing tests, the LATCOMP limit tests and
+``test-anl-sid`` for their length, ``test-trig-latency``,
+``test-anl-frer-trig``, ``test-trig-step-gate``, the port reset tests of
+``tb_anl``, whose variants need plusargs that the coverage runs cannot give,
+and the unit testbenches ``frer`` and ``frer_counts``. The ``frer_verdict``
+testbench is in the runs, because it is the one that reaches the wrap of the
+sequence number behind the window. The longest runs start first, and the
+three top-level builds start ahead of the unit builds. No point is excluded.
+The target took 46 minutes of wall time and 100 minutes of processor time
+inside ``make ci``.
 
 The following table lists the files with the most points not reached and,
 where the points were examined in an earlier run, the tests that would reach
@@ -1305,13 +1298,13 @@ File                           Lines   Branches  Test that would reach the point
 =============================  ======  ========  ======================================================
 ``isl_gate_step.v``            27/28   27/38     a step into the last cycle before a change, and one to
                                                  or past the change time, with a list running
-``isl_capture_packer.v``       40/42   89/96     not examined since its unit testbench joined the runs
+``isl_capture_packer.v``       39/41   88/94     not examined
 ``isl_gate_mirror.v``          45/49   37/40     a row access held while the list bank is busy, an
                                                  INTERVAL write refused during a commit
+``isl_corr_stats.v``           10/10   24/30     not examined
+``isl_rx_delineate.v``         25/27   51/56     not examined
 ``isl_ram_1r1w.v``             19/21   54/60     not examined
 ``isl_ram_sp.v``               29/31   40/44     not examined
-``isl_rx_delineate.v``         18/22   28/30     the receiver's unit testbench, not yet in the
-                                                 coverage runs
 =============================  ======  ========  ======================================================
 
 3.2 Known issues
@@ -1324,10 +1317,6 @@ Test                           Issue
 =============================  ================================================================
 ``test-top-timing-sweep``      below about 25 ppm the servo has no beat flip within 100 us, so
                                ports keep their acquisition error of up to 0.64 ns
-``coverage``                   ``test-top-gate`` fails under Verilator alone with 444 model
-                               errors on port 3 (3.1), the case of
-                               ``test-top-gate-late-base`` drawn by its random lists there,
-                               so its run adds no data
 =============================  ================================================================
 
 3.3 Verilator and random start state

@@ -111,7 +111,8 @@ through an AXI4-Lite slave.
 The test command is `make ci`. It runs `make lint` (Verilator and slang),
 `make elab` (the whole design read by synthesis with no latch, loop, undriven
 or multiply driven net), `make test` (unit, integration and the three
-top-level testbenches, one top-level run also under Verilator),
+top-level testbenches, five top-level runs also under Verilator on the
+coverage build),
 `make mutants` (deliberate one-line faults in copies of the RTL, table in
 `dv/mutants/table.csv`), `make mutants-equiv` (equivalence runs of the rows
 listed in `dv/mutants/equiv.csv`), `make formal` (SymbiYosys proofs at small sizes,
@@ -119,16 +120,22 @@ listed in `dv/mutants/equiv.csv`), `make formal` (SymbiYosys proofs at small siz
 the RTL under Verilator, cover points in `dv/cover`). `.ci/run` installs the
 packages the tests use
 (zlib, tshark, scapy) and calls it. A test listed in `dv/known_issues.txt` runs
-but does not fail the check. `make synth` and `make pnr` run outside CI.
+but does not fail the check. The summary of `make ci` gives the wall and
+processor time of every check and of the whole run. `make synth` and
+`make pnr` run outside CI.
 
 ## Layout
 
 The whole design is about 1.65 million cells, so `make pnr` lays it out unit
 by unit on ASAP7 with the stock OpenROAD flow (`$FLOW_HOME`). Every unit
 is taken from one settings file (`pnr/config.mk`) and the block's constraints
-(`syn/isl_tsn_analyzer.sdc`), whose unit branch times the unit's clock at
-2,560 ps and gives every other port the block pins' minimum and maximum
-delays. Timing is analysed at the WC and BC corners. Each unit is first
+(`syn/isl_tsn_analyzer.sdc`). Its unit branch times the unit's clock at
+2,560 ps with an estimate of the clock tree's latency, times the ports that
+face a neighbouring unit against a virtual clock of the same latency, with
+the wire and the neighbour's flop as their budget, and gives the ports that
+are block pins the block's minimum and maximum delays. `make synth-unit`
+uses the same branch. The layouts in the results table were run under the
+earlier unit branch, which gave every port the block pins' delays. Timing is analysed at the WC and BC corners. Each unit is first
 synthesized alone, then placed and routed, and then `pnr/check_reports.py`
 reads the flow's reports and the routed netlist is proved equal to the RTL.
 `make pnr-unit UNIT=isl_rx_port` runs one unit. The tools behind these
@@ -176,17 +183,18 @@ measured each.
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Synthesis, slow corner, 2,560 ps, whole design | 1,647,672 cells (323,859 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 973,161 um2; the four receive clocks meet the period and the core clock is missed by 204 ps by the synthesis estimate before layout (worst path from the FRER event queue to the sequencers' watermark compare); run before the record's time-left field and the parser's EtherType registers were added | `make synth` |
+| Synthesis, slow corner, 2,560 ps, whole design | 1,647,672 cells (323,859 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 973,161 um2; the four receive clocks meet the period and the core clock is missed by 204 ps by the synthesis estimate before layout (worst path from the FRER event queue to the sequencers' watermark compare); run before the record's time-left field, the parser's EtherType registers and every later change | `make synth` |
 | Four ports at line rate, 65-octet frames, snap 128, AXI 80% acceptance and responses within 2 us, 40 us | 147.0 M records/s offered and written, no drop | `make test-integ-smoke` |
 | Top level, worst-case traffic (65-octet and preempted frames), 80% acceptance, 2 us responses, 60 us | 124.6 M mPackets/s, AXI data 112.8 Gb/s, no drop | `make test-top-throughput` |
-| Record time against the pin time, locked ports | within 0.031 ns | `make test-integ-smoke` |
+| Record time against the pin time, locked ports | within 0.037 ns | `make test-integ-smoke` |
 | Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
-| Synthesis of `isl_trigger_seq` alone, slow corner, 2,560 ps, half of the period on each side of its ports | 180,525 cells (19,006 flops); the clock is met with 77 ps to spare by the synthesis estimate, latest path in the chain stage from a stage's time to the window limit; the timing with longer wires and less repair misses by 275 ps, from the chain stage's slot valid flags to a sequencer's remaining count | `make synth-unit UNIT=isl_trigger_seq` |
-| Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 91.0 ns | `make test-trig-latency` |
+| Synthesis of units alone, slow corner, 2,560 ps, ports facing another unit timed against a virtual clock with the clock tree's latency | slack by the synthesis estimate and by the stricter report: `isl_frer` +80 and -407 ps (V2's row build), `isl_event_lane` +41 and -178 ps (release decision to a queue's count), `isl_trigger_seq` +29 and -361 ps (slot valid flags to a sequencer's remaining count), `isl_capture_packer` before its buffer ledger +9 and -2,158 ps (staging macro address) | `make synth-unit UNIT=<unit>` |
+| Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 91.01 ns | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 89.6 ns | `make test-trig-tin` |
 | Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | at most 91.05 ns over 931 firings (LAT_MAX 91 ns), below the 100 ns default delay | `make test-anl-frer-trig` |
 | Trigger outputs against event time plus delay, comparator and FRER stages | all 77 edges in their exact core cycle, 41 of them on FRER verdicts at the 100 ns delay | `make test-trig-ontime` |
+| Trigger outputs of trigger-input sequencers with fire times on both sides of a cycle boundary, increments 0x2_8F5C and 0x2_8F5D units of 2^-16 ns per cycle | all 78 edges in their exact core cycle | `make test-trig-edge-increment` |
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
@@ -200,22 +208,23 @@ measured each.
 | Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,851 cells, every net routed, no routing violation, worst setup slack 361.6 ps (WC), worst hold slack 16.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
 | Top-level smoke test on the whole-design netlist | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
 | Whole-design netlist from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
-| Mutants, 72 one-line faults drawn by script across the units (deliberate test bugs, applied to copies) | 61 killed, 3 proved equivalent, 4 waived (`dv/mutants/waivers.txt`), 4 of the FRER unit surviving and kept out of the run | `make mutants`, `make mutants-equiv` |
+| Mutants, 72 one-line faults drawn by script across the units (deliberate test bugs, applied to copies) | 61 killed, 4 proved equivalent (34, 35, 55, 73), 7 waived (`dv/mutants/waivers.txt`), none surviving outside the waivers | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
-| Trigger sequencer, one stage chain with free stage terms: at most one firing per arm, trigger edge in the first cycle whose core time is at or after the fire time | no counterexample in 14 cycles, bounded | `make formal-trigger_seq-chain_fire` |
+| Trigger sequencer, one stage chain with free stage terms and the time base's increment free in every cycle: at most one firing per arm, trigger edge in the first cycle whose core time is at or after the fire time | no counterexample in 14 cycles, bounded | `make formal-trigger_seq-chain_fire` |
 | Capture packer, whole unit with staging rows free: lane records taken in order, each placed or dropped once, every drop marker counting exactly the drops since the previous one | no counterexample in 12 cycles, bounded, DMA error held low | `make formal-capture_packer-packer_count` |
 | Event lane, port 0 and the trigger inputs delivering, LATCOMP free: keys never decrease, tokens never pass an event, every event once in its source's order | no counterexample in 8 cycles (one output cycle), bounded | `make formal-event_lane-lane_order` |
 | Event lane, LATCOMP at 0, events on time: from cycle c + 3 on, a due event leaves or an event ahead of it leaves | no counterexample in 9 cycles (two output cycles), bounded | `make formal-event_lane-lane_due` |
 | FRER counter write-back buffer, 8 streams, rows of 4 bits: never more than seven rows, a lookup gives the last row inserted for its stream, a drain writes that row | no counterexample in 14 cycles, bounded | `make formal-frer_counts-cwb_youngest` |
 | FRER count request queue, 4 entries, six writes a cycle within the room: nothing dropped or invented, requests leave in order with their data | no counterexample in 13 cycles, bounded | `make formal-frer_counts-cq_order` |
-| Line and branch points of the RTL, 99 passing runs of the three top-level and 18 unit testbenches under Verilator | lines 97.8 %, branches 97.0 % (target 90 %) | `make coverage` |
-| Cover points of the test plan (`dv/cover/points.txt`) | 85 of 89 hit (target every one); the four FRER window points have no binding in the FRER unit beside the lane | `make coverage` |
+| Line and branch points of the RTL, 110 passing runs of the three top-level and 19 unit testbenches under Verilator | lines 98.0 %, branches 97.5 % (target 90 %) | `make coverage` |
+| Cover points of the test plan (`dv/cover/points.txt`) | 89 of 89 hit (target every one) | `make coverage` |
+| Whole check, fresh clone, empty HOME, eight cores | 101 checks passed, 1 listed known issue failed, 46 minutes of wall time and 309 minutes of processor time (aim 30 and 240) | `.ci/run` (`make ci`) |
 
 The following table lists the cells, flops and macros of each unit in the
 same synthesis run (`make synth`). Per-port units are summed over the four
 ports. A unit can be synthesized alone with `make synth-unit UNIT=<module>`,
-which gives each side of its ports half of the period.
+under the unit constraints that the layout section describes.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
@@ -243,107 +252,80 @@ which gives each side of its ports half of the period.
 
 ## Release
 
-Release 1.0 is withheld. The block has all its features, but the following
-items of the known issues stand against a release:
+Release 1.0 is withheld. The block has all its features and no known data
+corruption or hang, but the following items of the known issues stand against
+a release:
 
-- Gate annotation for a list change committed after the start of the old
-  list's held last entry is not defined by the specification, and the design
-  and the model disagree on the gate states and time left of the frames that
-  follow (`test-top-gate-late-base`).
 - The core clock is not shown to meet 2,560 ps for the whole design, and the
-  FRER unit, the event lane and the trigger sequencers miss it alone. Three
-  units did not close in layout and four have not been laid out.
+  FRER unit, the event lane, the trigger sequencers and the capture packer
+  miss it alone in the stricter timing report. Three units did not close in
+  layout and four have not been laid out.
 - Two ports within about 25 ppm of the core clock disagree by up to 1.11 ns,
   over the 1.0 ns target.
-- `make coverage` fails, four mutant rows are waived against a limit of two,
-  and four mutant rows of the FRER unit survive unproved.
+- Seven mutant rows are waived against a limit of two.
 
 ## Known issues
 
 - Below about 25 ppm of port clock offset the servo cannot observe a static
   sub-cycle phase within 100 us, so two ports can disagree by up to 1.11 ns,
   over the 1.0 ns target (`test-top-timing-sweep`).
-- Four cover points of the FRER window (take-any, reset by the timeout and
-  the two wraps of the sequence number) were bound to the FRER unit with the
-  event queue, which is removed, and have no binding in the unit beside the
-  lane, so `make coverage` does not reach them. The verdict cover points are
-  bound to the new unit's verdict register.
-- Synthesized alone (`make synth-unit UNIT=isl_frer`), the FRER analyzer
-  beside the lane misses 2,560 ps by 575 ps in the estimate, with the latest
-  path from the lane batch port, which that target times half a period late,
-  into a V1 timeout compare, and the next in V2's chain and row build (294 ps
-  short). With the lane's ports timed as flop outputs, in diagnostic runs
-  outside the make targets, it missed by 108 to 335 ps, each time in V2's
-  chain and row build.
-- Four mutant rows of the FRER unit beside the lane (68 and 69 in its verdict
-  stages, 72 and 73 in its row table and top) survive their unit tests and
-  are neither proved equivalent nor waived. They are kept out of `make
-  mutants`, although the unit's other rows run there. Each looks equivalent
-  (a bit that nothing reads, a loop pass past the last position), but their
-  equivalence runs ended without a proof (Islander-TSN Verification,
-  section 2.5).
-- The TRIGGER record converts its fire time with the epoch in force at its
-  place in the ring, so a step between event and firing offsets it.
-- A record builder's drop marker that was placed in staging and is then lost
-  to an AXI error response counts as one record of 32 octets in the DMA error
-  marker, so the frames it counted appear in no count. A builder marker that
-  the packer drops counts as the frames it counted.
-- After a start that the receiver takes without data (a `/S/` that the
-  same-word rule refuses, after a receive clock cut for example), a `/S/` in
-  the next two words is not searched, so an mPacket of fewer than about 16
-  octets there can hide the one after it.
-- Four mutant rows are waived (`dv/mutants/waivers.txt`), two more than the
-  limit of two. Rows 35 and 55 are proved equivalent by `make mutants-equiv`
-  with free inputs, and row 34 from reset, and are not waivers. Row 64 is proved
-  equal in the record close step under the assumption that the parser result
-  meets every END, which the record builder checker asserts in simulation but
-  no proof covers. Row 16 rests on the line pool rules that the same checker
-  asserts, and its assume-guarantee run did not finish. Row 61 fails a run from
-  reset with free inputs, and the runs of row 18, from reset and with eqy, reach
-  no result.
-- The FRER row table, side array, request queue and write-back buffers and
-  the DMA's per-buffer storage are flop arrays, not RAM wrappers, because they
-  are compared or read at several places in one cycle. The design document's
-  section on flop arrays gives the reason for each of the other large flop
-  groups.
+- Seven mutant rows are waived (`dv/mutants/waivers.txt`), five more than
+  the limit of two. Rows 61 and 64 are equal only under a rule of the unit
+  that feeds them (the receive FIFO's restart at a START, the parser result at
+  every END), which the checkers assert in simulation but no proof covers.
+  Row 16 rests on the record buffer's line pool rules, and the runs of row 18
+  reached no result. Rows 68 and 72 of the FRER unit change logic that cannot
+  be reached (a command position's passed bit, a lead index of 14 or more),
+  but their equivalence runs ran out of time. Row 69's run left the outputs
+  `lost` and `beyond` unproved, for a reason not yet found. Rows 34, 35, 55
+  and 73 are proved equivalent by `make mutants-equiv` and are not waivers.
 - The core clock's 2,560 ps is not shown met for the whole design. The last
-  whole-design `make synth` in the table above missed it by 204 ps, on a path
-  from the FRER event queue into the trigger sequencers' watermark compare.
-  That queue is gone: FRER now sits beside the event lane and the sequencers
-  register the lane's batch. The whole design has not been synthesized since
-  this change, nor since synthesis was told to keep the port pipes apart
-  (an earlier run had missed by 230 ps between two port pipes' gate mirrors,
-  where it had shared their registers). Alone, the trigger sequencers meet the
-  period by the estimate, but the timing with longer wires and less repair
-  misses by 275 ps inside their stage chain
-  (`make synth-unit UNIT=isl_trigger_seq`). The FRER unit alone misses by
-  575 ps (`make synth-unit UNIT=isl_frer`), with the latest path from its lane
-  batch port, which that target times half a period late, and the next in the
-  chain and row build of its verdict stage V2, 294 ps short. The event lane
-  alone misses by 142 ps in its release decision
-  (`make synth-unit UNIT=isl_event_lane`). The receive clocks met the period
-  in the last whole-design run.
-- A change that extends the old list's last cycle can be committed after
-  that cycle's held last entry has begun, when `r` is within the extension
-  but longer than the time from the commit to the change. The model then
-  holds that entry from its start, as the rule for the old list's last cycle
-  reads, while the design runs the normal cycle up to the change. The rule
-  does not cover such a commit. The test has it in the old list's first
-  cycle (`test-top-gate-late-base`).
-- `make coverage` fails, because `test-top-gate` fails under Verilator
-  alone with model errors on one port and so adds no data. Its random lists
-  there draw the case of `test-top-gate-late-base`. The
-  unit testbenches that failed under Verilator alone now pass there
-  (Islander-TSN Verification, sections 3.1 and 3.3).
-- `make ci` took about 84 minutes on eight cores, partly shared with other
-  runs, against the half hour that CI aims at. The formal proofs took 55
-  minutes, of which the trigger sequencer's stage chain proof alone took
-  33 minutes of solver time since the chain's prefix sums, coverage 39
-  minutes, the mutants 30 and their equivalence runs 19. They run side by
-  side at the end.
+  whole-design `make synth` in the table above predates the changes that
+  carry the FRER chain state of the batch ahead and keep the event lane's
+  first keys in flops, and the whole design has not been synthesized since.
+  The units that miss alone under the unit constraints, by the stricter
+  timing report, are `isl_frer` (407 ps, in verdict stage V2's row build),
+  `isl_trigger_seq` (361 ps, from the chain stage's slot valid flags to a
+  sequencer's remaining count), `isl_capture_packer` (2,158 ps, in the
+  staging macros' address, measured before the packer's buffer ledger was
+  added) and `isl_event_lane` (178 ps, from the trigger input queue's head
+  key through the release decision to a queue's count). The estimates of all
+  four meet the period. Alone under the earlier half-period port budget, the
+  gate mirror met the period by the estimate (7 ps) and missed by 278 ps in
+  the stricter report, in the change sequencer's adder, and the receiver
+  missed by 30 ps on a path from port to port. The sequencers' count update
+  a cycle later was reviewed but not built, because the review found two
+  faults in it (TM-01, TM-02 in the design review), whose fixes are stated
+  there.
+- The staging RAM's address and control still fan out unregistered from the
+  line writer and the DMA's read port to the 32 staging macros, 1,381 ps short
+  in the last whole-design timing with longer wires and 2,158 ps short in
+  `make synth-unit UNIT=isl_capture_packer`. A version with these inputs
+  registered beside the macros was built and passed the packer's unit test
+  and the throughput test, but `test-integ-smoke` (seed 2) then found two
+  records of port 1 flagged unlocked after the port had locked again, so it
+  was taken out. The cause was not found.
+- The effective FRER timeouts formed with the GLOBAL_TMO value of the cycle
+  before are still computed in stages G, V1 and V2, although nothing reads
+  them since the chain state of the batch ahead is carried (TM-04).
+  Synthesis removes them.
+- The FRER row table, side array, request queue and write-back buffers, the
+  packer's buffer ledger and the DMA's per-buffer storage are flop arrays,
+  not RAM wrappers, because they are compared or read at several places in one
+  cycle. The design document's section on flop arrays gives the reason for
+  each of the other large flop groups.
+- `make ci` took 46 minutes of wall time and 309 minutes of processor time
+  in a `.ci/run` from a fresh clone on eight cores, against the half hour and
+  240 processor minutes that CI aims at (it had taken 71 minutes and 429
+  processor minutes). Coverage took 46 minutes and 100 processor minutes, of
+  which the first 22 are the Verilator builds of the three top-level
+  testbenches, side by side with the other checks. The proofs took 33
+  minutes, of which the trigger sequencer's stage chain proofs took 22 and
+  17 minutes.
 - Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
   `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and `isl_stats`
-  have been laid out and closed.
+  have been laid out and closed, all under the earlier unit constraints and
+  before the latest RTL changes of the receiver and the FRER unit.
   `isl_event_merger` (64 macros) did not close in two attempts. Both were
   stopped in detailed routing, the second at 25 % core utilization with 7,871
   violations after three passes, 414.6 ps of setup and 16.6 ps of hold slack
@@ -357,16 +339,16 @@ items of the known issues stand against a release:
   with 15.2 ps of hold slack. The second, with its macros in columns in a
   smaller die, was stopped in the repair after global routing. `isl_port_pipe`,
   `isl_event_lane`, `isl_frer` and `isl_trigger_seq` have not been laid out.
-- A unit's inputs carry a minimum delay of 100 ps against the clock at the
-  pin, while its flops see the clock tree's latency, 337 to 624 ps in the
-  first attempt at `isl_capture_packer`. Hold repair then pads every short
-  input path until it arrives after the tree, and the padding also counts
-  against the 800 ps maximum input delay. That attempt's worst setup path ran
-  from an input through more than 25 hold buffers.
-- Units are laid out alone with the block pins' delays on every port, so a
-  combinational path through two units is not timed by any run. The clock
-  crossings sit in the top level, which has not been laid out, so their
-  one-period bounds have not been checked in a layout.
+- Under the earlier unit constraints a unit's inputs carried a minimum delay
+  of 100 ps against the clock at the pin, while its flops saw the clock
+  tree's latency, 337 to 624 ps in the first attempt at
+  `isl_capture_packer`, so hold repair padded every short input path. The
+  present unit constraints time such inputs against a virtual clock with the
+  tree's latency, which should remove that padding, but no layout has been
+  run under them.
+- Units are laid out alone, so a combinational path through two units is not
+  timed by any run. The clock crossings sit in the top level, which has not
+  been laid out, so their one-period bounds have not been checked in a layout.
 - Formal proofs cover the receive FIFO, the record lane, the trigger
   sequencer's stage chain, the capture packer, the event lane and the FRER
   counter pipeline's request queue and write-back buffer, all bounded.
@@ -374,4 +356,9 @@ items of the known issues stand against a release:
   the solver did not finish the first output cycle with three or five, and
   they leave the lane's row-ready inputs free, so the hold of analyzed frame
   ends for their rows is checked only in simulation. No proof covers FRER's
-  row table and verdict stages against serial execution.
+  row table, verdict stages and state read-modify-write against serial
+  execution.
+- A receiver can hold one start received without data waiting for delivery.
+  A further `/S/` found while one waits, which needs two mPackets of fewer
+  than 16 octets in a row, is not delineated and is counted in an error line
+  event.
