@@ -136,8 +136,9 @@ the wire and the neighbour's flop as their budget, and gives the ports that
 are block pins the block's minimum and maximum delays. `make synth-unit`
 uses the same branch. The layouts in the results table were run under the
 earlier unit branch, which gave every port the block pins' delays. Timing
-is analysed at the WC and BC corners. Each unit is first synthesized alone, then placed and routed, and then `pnr/check_reports.py`
-reads the flow's reports and the routed netlist is proved equal to the RTL.
+is analysed at the WC and BC corners. Each unit is first synthesized alone,
+then placed and routed, and then `pnr/check_reports.py` reads the flow's
+reports and the routed netlist is proved equal to the RTL.
 `make pnr-unit UNIT=isl_rx_port` runs one unit. The tools behind these
 steps are listed in `tools/README.rst`.
 
