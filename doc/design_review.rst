@@ -220,7 +220,7 @@ The following table lists the findings of the third review.
      - The TRIGGER record's fire time uses the event's epoch
      - minor
      - The event and fire times are given in the event epoch, which word 3 of the TRIGGER record and word 2 of the STOPPED record name, while EPOCH and the record time keep the ring's order (a late notice takes the time of the item before it). The specification gives the walk over the time-step markers that yields the PTP time of the firing for forward and backward steps
-     - ``unit/capture_packer`` (a step at the event time, notices placed behind a step, a step inside the post-trigger count), ``trig/step``
+     - ``unit/capture_packer`` (a step at the event time, notices placed behind a step, a step inside the post-trigger count), ``trig/step``, ``trig/step-fire`` (forward and backward steps between event and firing, one after a firing and one inside a post-trigger count, every TRIGGER and STOPPED record and the firing's PTP time found from the markers)
    * - R3-14
      - Eight inconsistencies between documents
      - minor
@@ -249,17 +249,17 @@ closed in the specification and the RTL.
      - A builder drop marker dropped in staging counts as one record, which hides the records and octets it counts
      - serious
      - The copier reads every dropped record of marker length, and a builder's marker counts as its own word 2 in the packer marker and the drop counters
-     - ``unit/capture_packer`` (builder markers dropped for staging space, while stopped and after a DMA error), ``top/dropmix`` (builder markers of four ports dropped in full staging, PK_DROPS and PK_DROP_OCTETS)
+     - ``unit/capture_packer`` (builder markers dropped for staging space, while stopped and after a DMA error), ``top/dropmix`` (builder markers of four ports dropped in full staging, PK_DROPS and PK_DROP_OCTETS), ``top/dropstall`` (builder markers that count frames, dropped in staging under the stall test's host memory stop)
    * - X-3
      - After a receive clock stops inside an mPacket, the next frame can be refused by the same-word rule with no sequence number and no count
      - serious
      - An idle among the data ends an mPacket, and a ``/S/`` that the same-word rule refuses is received without data, so it takes a sequence number. The two words after a refused start are searched, and a ``/S/`` there is received without data right after it, so a short refused mPacket hides no frame. A ``/S/`` found while another waits is counted in an error line event
-     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data, the next ``/S/`` in either of the two words after one on every free lane, chains that discard starts), ``unit/async_fifo`` (write clock cuts with words in flight), ``top/clockloss`` (three cuts, the next ``/S/`` on the cut frame's lane, above it and below it)
+     - ``unit/rx_port`` (cuts ended by an idle or a ``/S/`` on every pair of lanes, starts received without data, the next ``/S/`` in either of the two words after one on every free lane, chains that discard starts), ``unit/async_fifo`` (write clock cuts with words in flight), ``top/clockloss`` (three cuts, the next ``/S/`` on the cut frame's lane, above it and below it), ``top/hidden-start`` (a short mPacket in each of the two words after a start received without data, and a discarded start in an error line event)
    * - X-4
      - A drop marker placed in staging and then lost to an AXI error response counts as one record of 32 octets in the DMA error marker, which hides the records it counts
      - serious
      - The copier reports what every placed builder marker counts with the tag of its host buffer, and the packer keeps, for each buffer not yet done, what an error would count, with drop markers of every source weighted by their word 2. PK_DROPS adds the packer's own lost markers nothing, since their records are already in it
-     - ``unit/capture_packer`` (builder markers and a staging marker in buffers lost to an error, with PK_DROPS and PK_DROP_OCTETS checked), ``top/axierr``
+     - ``unit/capture_packer`` (builder markers and a staging marker in buffers lost to an error, with PK_DROPS and PK_DROP_OCTETS checked), ``top/axierr``, ``top/axierr-markers`` (an AXI error on buffers that hold builder markers, every frame once in the ring or one marker's count)
    * - X-5
      - After an AXI error response, the packer waits for its copier's queue to run empty before it restarts staging. Dropped records of four words keep the queue busy while the lane delivers them, so under a storm of line events capture stays stopped and no DMA error marker is written until the lane falls silent
      - serious
