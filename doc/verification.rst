@@ -950,7 +950,9 @@ waiver.
 
 Each proof uses one of three methods, chosen by the depth column of
 ``equiv.csv``. The first is a partitioned run of eqy with every input and every
-register free, for a module small enough to partition.
+register free, for a module small enough to partition. No row uses it at
+present, because the third method proves rows 35 and 55 in about a minute,
+where eqy needed up to 16 minutes.
 
 The second, for a fault in a reset value, starts from reset instead. Both
 versions are placed in a miter and start in one arbitrary state, as the two

@@ -284,9 +284,9 @@ def run_row(row, work_root):
 
 EQUIV_TABLE = os.path.join(ROOT, "dv", "mutants", "equiv.csv")
 
-# Seconds allowed to a row of equiv.csv with no limit column of its own. Row
-# 55, the longest, took 16 minutes on a loaded machine.
-EQUIV_LIMIT = 1800
+# Seconds allowed to a row of equiv.csv that eqy or a run from reset proves.
+# Row 34, the one such row, takes under a minute alone.
+EQUIV_LIMIT = 600
 
 
 def run_limited(command, folder, limit):
