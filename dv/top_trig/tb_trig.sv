@@ -543,50 +543,20 @@ module tb_trig;
              test_name, count, ring.size(), exact_checked);
   endfunction
 
-  // Gate bits and time left of every FRAME record against the gate schedule
-  // at the record's own first-octet time. A replaced time is not the one the
-  // gate mirror looked up, and a transition within 0.01 ns of a sampled octet
-  // can fall either way, so neither is compared.
-  int gate_checked[PORTS];
-  int gate_closed_seen[PORTS];
-  int gate_guard_seen[PORTS];
-  int gate_uncertain;
+  `include "tb_gate_bits.svh"
 
+  // Every FRAME record, all of class 0. A replaced time is not the one the
+  // gate mirror looked up, so such a record is not compared.
   function automatic void check_gate_bits();
     foreach (ring[i]) begin
       record_t r = ring[i];
-      int port;
-      int expected;
-      int unsigned code;
-      bit left_ok = 0;
       if (record_type(r) != `ISL_REC_FRAME || r.word[2][28]) continue;
-      port = int'(r.word[0][21:20]);
       check(r.word[3][31:29] == 0, $sformatf("port %0d record at %0.3f ns: TC %0d, every frame is class 0",
-                                             port, record_mono(r), r.word[3][31:29]));
+                                             r.word[0][21:20], record_mono(r), r.word[3][31:29]));
       if (r.word[0][27]) continue;
-      expected = isl_rec_gate_record(port, 0, record_mono(r), int'(r.word[2][13:0]), 0.01);
-      if (expected[4]) begin
-        gate_uncertain++;
-        continue;
-      end
-      gate_checked[port]++;
-      if (expected[2]) gate_closed_seen[port]++;
-      if (expected[3]) gate_guard_seen[port]++;
-      check(r.word[3][62:59] == expected[3:0],
-            $sformatf("port %0d record at %0.3f ns (epoch %0d, %0d octets): GUARD, CLOSED, LAST, FIRST %b, model %b",
-                      port, record_mono(r), r.word[0][25:22], r.word[2][13:0], r.word[3][62:59],
-                      expected[3:0]));
-      code = {r.word[0][31:28], r.word[0][47:46]};
-      for (int k = 0; k < 4; k++) if (code == ((expected >> (5 + 6 * k)) & 63)) left_ok = 1;
-      check(left_ok, $sformatf("port %0d record at %0.3f ns: time left code %0d.%0d, model %0d.%0d",
-                               port, record_mono(r), code >> 2, code & 3, (expected >> 7) & 15,
-                               (expected >> 5) & 3));
+      check_gate_record(r, 0, record_mono(r));
     end
-    $display("MEASURE %s: gate bits of %0d %0d %0d %0d records checked by port, closed %0d %0d %0d %0d, guard %0d %0d %0d %0d, %0d near a transition",
-             test_name, gate_checked[0], gate_checked[1], gate_checked[2], gate_checked[3],
-             gate_closed_seen[0], gate_closed_seen[1], gate_closed_seen[2], gate_closed_seen[3],
-             gate_guard_seen[0], gate_guard_seen[1], gate_guard_seen[2], gate_guard_seen[3],
-             gate_uncertain);
+    report_gate_bits();
   endfunction
 
   // Lane records in non-decreasing monotonic time
