@@ -51,4 +51,10 @@ report_cell_usage > $build/$top.stat
 report_estimate -path_count 4 > $build/$top.estimate
 report_checks -group_count 100 -format end > $build/$top.ends
 report_checks -group_count 3 > $build/$top.paths
+
+# Worst register endpoint of each clock, one file a clock
+foreach clock [all_clocks] {
+    set name [get_property $clock name]
+    report_checks -to [all_registers -clock $name -data_pins] -group_count 1 -format end > $build/$top.clock_$name
+}
 write_netlist -flat -paths $build/$top.v

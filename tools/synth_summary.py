@@ -3,6 +3,7 @@
 # synth_summary.py : slack per clock and area per unit after synthesis
 # =============================================================================
 # usage: synth_summary.py BUILD_DIR TOP
+import glob
 import re
 import sys
 from collections import Counter
@@ -63,6 +64,19 @@ with open(f"{build}/synth.log") as log:
 if result is None:
     sys.exit(f"no synthesis result in {build}/synth.log")
 print(result)
+
+# Worst register endpoint of each clock (a virtual clock has none)
+for path in sorted(glob.glob(f"{build}/{top}.clock_*")):
+    clock = path[len(f"{build}/{top}.clock_"):]
+    with open(path) as report:
+        text = report.read()
+    match = re.search(r"^Endpoint (\S+), slack (-?[0-9.]+)", text, re.M)
+    if match:
+        print(f"clock {clock}: worst register endpoint {match.group(1)}, slack {float(match.group(2)):.1f} ps in the path report")
+    elif "no path is named" in text:
+        print(f"clock {clock}: no register endpoint")
+    else:
+        sys.exit(f"unparsed clock report {path}")
 
 # -----------------------------------------------------------------------------
 # Area per unit
