@@ -27,6 +27,7 @@ module tb;
   localparam real WATCHDOG_NS = 3_000_000.0;
   localparam int DENSE_FRAMES = 60;
   localparam int MAX_REPLACED = 16;
+  localparam int SAMPLE_CYCLES = 32;
 
   // Port clock offsets in ppm
   real ppm[P] = '{100.0, -100.0, 40.0, -30.0};
@@ -1504,6 +1505,11 @@ module tb;
     end while (((v >> (STATUS_LOCKED_SHIFT + 1)) & 1) == 0 && $realtime < 800_000.0);
     check(((v >> (STATUS_LOCKED_SHIFT + 1)) & 1) == 1, "port 1 servo lock after its reset");
     $display("INFO %0t: port 1 locked again", $realtime);
+
+    // The receive domain takes the lock with the servo's next correction, up
+    // to two sample periods after STATUS shows it, so wait that long before
+    // the frames that must be recorded locked.
+    repeat (2 * SAMPLE_CYCLES) @(posedge rx_clk[1]);
     begin
       int first_locked = frames.size();
       for (int i = 0; i < 40; i++) push_frame(1, 64, 0, 12, 11, 1);

@@ -38,6 +38,36 @@
         end
     end
 
+    // Receive-domain lock behind the servo's lock flag
+    localparam int LOCK_LAG_MAX = 64;
+
+    int lock_lag[P];
+    int lock_lag_worst[P];
+    int lock_rises[P];
+
+    for (genvar gp = 0; gp < P; gp++) begin : g_lock_lag
+        always @(posedge rx_clk[gp]) begin
+            if (port_locked[gp] === 1'b1 && port_time_locked[gp] !== 1'b1) begin
+                lock_lag[gp]++;
+                if (lock_lag[gp] > lock_lag_worst[gp]) lock_lag_worst[gp] = lock_lag[gp];
+            end else begin
+                if (lock_lag[gp] != 0 && port_time_locked[gp] === 1'b1) lock_rises[gp]++;
+                lock_lag[gp] = 0;
+            end
+        end
+    end
+
+    task automatic check_lock_lag();
+        for (int p = 0; p < P; p++) begin
+            $display("MEASURE servo port %0d: receive-domain lock at most %0d receive cycles behind the servo, %0d locks",
+                     p, lock_lag_worst[p], lock_rises[p]);
+            check(lock_rises[p] > 0, $sformatf("port %0d never took the servo's lock", p));
+            check(lock_lag_worst[p] <= LOCK_LAG_MAX,
+                  $sformatf("port %0d took the servo's lock %0d receive cycles late, limit %0d",
+                            p, lock_lag_worst[p], LOCK_LAG_MAX));
+        end
+    endtask
+
     task automatic set_ppm(input int port, input real ppm);
         rx_period[port] = CORE_PERIOD / (1.0 + ppm * 1.0e-6);
     endtask
@@ -165,4 +195,5 @@
         servo_group(group, "group2");
         group = '{5.0, -5.0, 1.0, 0.0};
         servo_group(group, "group3");
+        check_lock_lag();
     endtask
