@@ -328,8 +328,16 @@ starts at epoch 0 with offset 0.
 Staging holds 4,096 lines of 64 octets. Lines between ``stg_free_ptr`` and
 ``stg_commit_ptr`` (13-bit pointers with a wrap bit) are committed. The DMA
 reads a line with ``s_stg_rd_valid``, ``s_stg_rd_ready`` and its index, and the
-line returns on ``m_stg_rd_valid`` in request order without backpressure. The
-DMA advances ``stg_free_ptr`` as the line's W beat leaves.
+line returns on ``m_stg_rd_valid`` in request order without backpressure,
+three cycles after the request is taken. The DMA advances ``stg_free_ptr`` as
+the line's W beat leaves.
+
+The macros take their address, enables and write data from a register, so
+every read and write reaches them one cycle after it is decided and in the
+order of decision. A line is committed one cycle after its write is decided,
+and the DMA can decide a read of it one cycle later still, so the read always
+finds the written row. The DMA reserves a place in its line FIFO for every
+read it requests, so the added cycle of read latency needs no change there.
 
 Every host buffer occupies consecutive staging lines from its first line. The
 packer presents the buffer's close (``m_buf_*``) no later than it commits the

@@ -59,10 +59,18 @@ module isl_staging (
   reg  [    PW-1:0] commit_reg;
   reg  [    PW-1:0] commit_next;
 
+  reg               r0_valid_reg;
+  reg               r0_read_reg;
+  reg  [ROW_AW-1:0] r0_row_reg;
+  reg               r0_half_reg;
   reg               r1_valid_reg;
   reg               r1_read_reg;
   reg  [ROW_AW-1:0] r1_row_reg;
   reg               r1_half_reg;
+  reg               mac_en_reg;
+  reg               mac_we_reg;
+  reg  [ROW_AW-1:0] mac_addr_reg;
+  reg  [ ROW_W-1:0] mac_wdata_reg;
   reg  [ ROW_W-1:0] held_data_reg;
   reg  [ROW_AW-1:0] held_row_reg;
   reg               held_valid_reg;
@@ -166,11 +174,14 @@ module isl_staging (
   // DMA read port
   // =========================================================================
   // Read slots read the whole row. In a write slot a request is taken only
-  // when its row is the one read in the previous slot or held from an earlier
-  // read, so two lines of one row leave in consecutive cycles.
+  // when its row is the last one read, in flight or held, so two lines of one
+  // row leave in consecutive cycles. A request reaches the macro in stage r0
+  // and its row in stage r1.
   wire [ROW_AW-1:0] req_row = s_stg_rd_line[PW-2:1];
-  wire hit_inflight = r1_valid_reg && r1_read_reg && (req_row == r1_row_reg);
-  wire hit_held = !(r1_valid_reg && r1_read_reg) && held_valid_reg && (req_row == held_row_reg);
+  wire r0_busy = r0_valid_reg && r0_read_reg;
+  wire r1_busy = r1_valid_reg && r1_read_reg;
+  wire hit_inflight = r0_busy ? (req_row == r0_row_reg) : (r1_busy && (req_row == r1_row_reg));
+  wire hit_held = !r0_busy && !r1_busy && held_valid_reg && (req_row == held_row_reg);
   wire rd_take;
   wire ram_re;
   wire [ROW_W-1:0] ram_rdata;
@@ -182,17 +193,21 @@ module isl_staging (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      r0_valid_reg   <= 1'b0;
+      r0_read_reg    <= 1'b0;
       r1_valid_reg   <= 1'b0;
       r1_read_reg    <= 1'b0;
       held_valid_reg <= 1'b0;
       out_valid_reg  <= 1'b0;
     end else begin
-      r1_valid_reg  <= rd_take;
-      r1_read_reg   <= ram_re;
+      r0_valid_reg  <= rd_take;
+      r0_read_reg   <= ram_re;
+      r1_valid_reg  <= r0_valid_reg;
+      r1_read_reg   <= r0_read_reg;
       out_valid_reg <= r1_valid_reg;
-      if (r1_valid_reg && r1_read_reg) begin
-        held_valid_reg <= !(ram_we && (ram_waddr == r1_row_reg));
-      end else if (ram_we && (ram_waddr == held_row_reg)) begin
+      if (r1_busy) begin
+        held_valid_reg <= !(mac_we_reg && (mac_addr_reg == r1_row_reg));
+      end else if (mac_we_reg && (mac_addr_reg == held_row_reg)) begin
         held_valid_reg <= 1'b0;
       end
     end
@@ -200,8 +215,12 @@ module isl_staging (
 
   always @(posedge clk) begin
     if (rd_take) begin
-      r1_row_reg  <= req_row;
-      r1_half_reg <= s_stg_rd_line[0];
+      r0_row_reg  <= req_row;
+      r0_half_reg <= s_stg_rd_line[0];
+    end
+    if (r0_valid_reg) begin
+      r1_row_reg  <= r0_row_reg;
+      r1_half_reg <= r0_half_reg;
     end
     if (r1_valid_reg && r1_read_reg) begin
       held_data_reg <= ram_rdata;
@@ -218,16 +237,39 @@ module isl_staging (
   // =========================================================================
   // Staging SRAM
   // =========================================================================
+  // Address, enables and write data are registered beside the macros,
+  // because the line writer's decision arrives late and the address fans out
+  // to every macro. Reads and writes pass the register in their order, so a
+  // committed line is in the macro before any read of it.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mac_en_reg <= 1'b0;
+      mac_we_reg <= 1'b0;
+    end else begin
+      mac_en_reg <= ram_we || ram_re;
+      mac_we_reg <= ram_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ram_we || ram_re) begin
+      mac_addr_reg <= ram_we ? ram_waddr : req_row;
+    end
+    if (ram_we) begin
+      mac_wdata_reg <= ram_wdata;
+    end
+  end
+
   isl_ram_sp #(
       .DEPTH (ROWS),
       .WIDTH (ROW_W),
       .ADDR_W(ROW_AW)
   ) u_ram (
       .clk  (clk),
-      .en   (ram_we || ram_re),
-      .we   (ram_we),
-      .addr (ram_we ? ram_waddr : req_row),
-      .wdata(ram_wdata),
+      .en   (mac_en_reg),
+      .we   (mac_we_reg),
+      .addr (mac_addr_reg),
+      .wdata(mac_wdata_reg),
       .rdata(ram_rdata)
   );
 
