@@ -332,12 +332,18 @@ line returns on ``m_stg_rd_valid`` in request order without backpressure,
 three cycles after the request is taken. The DMA advances ``stg_free_ptr`` as
 the line's W beat leaves.
 
-The macros take their address, enables and write data from a register, so
-every read and write reaches them one cycle after it is decided and in the
-order of decision. A line is committed one cycle after its write is decided,
-and the DMA can decide a read of it one cycle later still, so the read always
-finds the written row. The DMA reserves a place in its line FIFO for every
-read it requests, so the added cycle of read latency needs no change there.
+The macros take their address, enables and write data from a register beside
+them, so every read and write reaches them one cycle after it is decided, in
+the order of decision. A write decided in cycle ``w`` is committed in cycle
+``w+2``, and the DMA requests only committed lines, so a read always reaches
+the macro after the write of its row.
+
+Reads of the macro use the read slots. In a write slot a request is taken only
+when its row is the one last read, in flight or held, so the two lines of a row
+can leave in consecutive cycles. A write of the held row that reaches the macro
+drops the held copy, so a line committed after its row was read is fetched from
+the macro again. The DMA reserves a place in its line FIFO for every read it
+requests, so the read latency of three cycles needs no further places.
 
 Every host buffer occupies consecutive staging lines from its first line. The
 packer presents the buffer's close (``m_buf_*``) no later than it commits the

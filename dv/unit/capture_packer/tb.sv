@@ -1886,6 +1886,46 @@ module tb;
         flush_and_check("random");
     endtask
 
+    // Takes and refusals of the staging read port, counted below
+    int unsigned stg_inflight_takes = 0;
+    int unsigned stg_held_takes = 0;
+    int unsigned stg_held_drops = 0;
+    int unsigned stg_stale_refusals = 0;
+
+    // Lines trickle in while the DMA reads each one once it is committed, so
+    // the second line of a row is written after the first was read, and a
+    // read of it must miss the held row. Each path of the read port must be
+    // taken at least once.
+    task automatic phase_staging_rows();
+        int unsigned inflight0;
+        int unsigned held0;
+        int unsigned refused0;
+        int unsigned dropped0;
+        inflight0 = stg_inflight_takes;
+        held0 = stg_held_takes;
+        refused0 = stg_stale_refusals;
+        dropped0 = stg_held_drops;
+        dma_free_max = 2;
+        for (int k = 0; k < 400; k++) begin
+            if (k % 50 == 0) begin
+                lane_pct   = $urandom_range(2, 30);
+                dma_rd_pct = $urandom_range(20, 100);
+            end
+            send_record($urandom_range(0, 3), $urandom_range(4, 20));
+        end
+        lane_pct = 100;
+        dma_rd_pct = 90;
+        dma_free_max = 6;
+        flush_and_check("staging rows");
+        $display("INFO staging rows: %0d takes on the row in flight, %0d on the held row, %0d held rows dropped by a write, %0d requests refused on a dropped held row",
+                 stg_inflight_takes - inflight0, stg_held_takes - held0,
+                 stg_held_drops - dropped0, stg_stale_refusals - refused0);
+        checks++;
+        if (stg_inflight_takes == inflight0 || stg_held_takes == held0 || stg_held_drops == dropped0
+            || stg_stale_refusals == refused0)
+            fail("staging rows: a path of the staging read port was never taken");
+    endtask
+
     task automatic phase_reset_mid_traffic();
         fork
             begin : traffic
@@ -1931,6 +1971,7 @@ module tb;
         phase_close_table_full();
         phase_close_held();
         phase_random(3000);
+        phase_staging_rows();
         phase_reset_mid_traffic();
         phase_trigger_markers();
         phase_trigger_steps();
@@ -1945,6 +1986,22 @@ module tb;
             $fatal(1, "TEST FAILED: only %0d checks ran, minimum %0d", checks, MIN_CHECKS);
         $display("TEST PASSED");
         $finish;
+    end
+
+    // =========================================================================
+    // Staging read port paths
+    // =========================================================================
+    always @(posedge clk) begin
+        if (rst_n && dut.u_staging.write_slot) begin
+            if (dut.u_staging.rd_take && dut.u_staging.hit_inflight) stg_inflight_takes++;
+            if (dut.u_staging.rd_take && dut.u_staging.hit_held) stg_held_takes++;
+            if (stg_rd_valid && !stg_rd_ready && !dut.u_staging.held_valid_reg
+                && dut.u_staging.req_row == dut.u_staging.held_row_reg)
+                stg_stale_refusals++;
+        end
+        if (rst_n && dut.u_staging.held_valid_reg && !dut.u_staging.r1_busy && dut.u_staging.mac_we_reg
+            && dut.u_staging.mac_addr_reg == dut.u_staging.held_row_reg)
+            stg_held_drops++;
     end
 
 endmodule
