@@ -780,6 +780,15 @@ Proof                      Property                                         Size
 ``frer_counts-``           the depth of ``cq_order`` reaches a full queue   cover, 13 cycles
 ``cq_reach``               and the sixth request leaving after the
                            pointers wrap
+``hdr_parser-``            ``ph_valid`` is high exactly in the cycles that  whole parser, free
+``ph_after_end``           follow an END taken by ``ISL_ANL_LAT``, with no  inputs, PDR, unbounded
+                           reset between
+``record_delay-``          the record stage holds an END exactly in the     whole unit, free inputs,
+``end_after_lat``          cycles that follow an END taken by               PDR, unbounded
+                           ``ISL_ANL_LAT``, with no reset between
+``rx_port-start_first``    every DATA entry handed to the receive FIFO      whole port, free line
+                           follows a START handed over since the FIFO last  inputs and FIFO open,
+                           opened or the port left reset                    PDR, unbounded
 =========================  ===============================================  ==========================
 
 The counter write-back buffer harness issues a writing request when a free
@@ -812,6 +821,14 @@ The proof allows every trace of that run. Both proofs are bounded. k-induction
 fails on the record lane harness, whose state is not inductive without
 invariants on the unit's internals, and PDR did not finish on an earlier form
 of the FIFO harness within ten minutes.
+
+The parser, record delay and port proofs carry the rules that mutant rows 61
+and 64 assume (section 2.5). Each starts with the reset asserted in the first
+cycle and every input free after it, takes undefined values as free in every
+cycle, and is unbounded. Each fails on a planted difference in a copy of its
+unit: the parser proof on a second result pulse from the last stage, the
+record delay proof on a delay line one stage short, and the port proof on a
+START that starts delivery while the FIFO is closed.
 
 The record lane harness places its eight free key bits four on each side of the
 split between the halves that the lane compares in separate stages, at a grain
@@ -963,6 +980,15 @@ assumption. A RAM wrapper inside such a module is read as a black box, whose
 outputs are free and equal in both versions while its inputs, which the run
 asserts equal, are.
 
+A run from reset may also hold the inputs to a rule of the unit that feeds the
+module, stated in an assumption module in ``dv/mutants/proofs/``. The same
+module can limit the comparison of an output to the cycles in which its
+consumer reads it. Every such rule is proved as a property of the feeding unit
+in ``make formal`` (section 2.4), and every such run fails on a planted
+difference that the rule does not hide. Depth ``scorr`` first merges the
+registers that induction proves equal in the two versions, so PDR is left with
+the logic that the fault reaches.
+
 The third (depth ``induct``) takes a module too large to partition and proves
 it net by net with the equivalence passes of Yosys. Nets of the same name in
 the two versions are paired, each pair is proved by SAT over two cycles with
@@ -983,8 +1009,8 @@ The following table gives the state of the rows.
 State                           Rows   Rows by number
 ==============================  =====  ==========================================
 killed by their test            61
-proved equivalent               4      34, 35, 55, 73
-waived                          7      16, 18, 61, 64, 68, 69, 72
+proved equivalent               6      34, 35, 55, 61, 64, 73
+waived                          5      16, 18, 68, 69, 72
 ==============================  =====  ==========================================
 
 Rows 44 to 47 lay in the FRER unit with the event queue and left the table
@@ -1002,17 +1028,26 @@ whose reads lie outside their vectors. The simulator reads them as unknown and
 skips the pass, but the equivalence run could not prove two outputs of the
 chain (``lost`` and ``beyond``) equal, so the row is not proved.
 
-Seven rows stay waived, which is five more than the requirements allow. Rows
-61 and 64 are equal only under a rule of the unit that feeds them. The gate
-mirror relies on a START entry ahead of every END after a core reset (row
-61), and the record builder relies on the parser result at every END (row
-64). Row 16 needs the line pool rules of the record builder, which hold at the
-rates of the receive stream. The record builder checker asserts these rules
-in every test that binds it (``a_end_has_ph``, ``a_pool_begin``,
-``a_pool_word``), but no proof covers them, and no legal stimulus breaks them,
-so no test can kill the rows. Row 18 defaults payload bits that no operation
-kind of the record copier reads, and its equivalence runs did not finish.
-``waivers.txt`` gives each row's runs.
+Rows 61 and 64 are equal only under a rule of the unit that feeds them. Row
+61 gives the held fields of the gate mirror a wrong value after a core reset,
+which is read only at an END, and the rule is that no DATA entry reaches the
+gate mirror after a reset before a START. Row 64 changes the R-TAG sequence of
+word 3 while no parser result is present, and the rule is that the parser
+result is present in every cycle that closes a complete record. Each row is
+proved from reset under its rule by ``make mutants-equiv``, and the rule is
+proved by ``rx_port-start_first`` for row 61 and by ``hdr_parser-ph_after_end``
+with ``record_delay-end_after_lat`` for row 64. Two links of row 61 are weaker.
+The receive FIFO's order comes from the bounded ``async_fifo-fifo_order``, and
+that the FIFO never refuses the first START after it opens rests on the core
+reading in every cycle out of reset and is not proved.
+
+Five rows stay waived, which is three more than the requirements allow. Row 16
+needs the line pool rules of the record builder, which hold at the rates of
+the receive stream. The record builder checker asserts them in every test
+that binds it (``a_pool_begin``, ``a_pool_word``), but no proof covers them,
+and no legal stimulus breaks them, so no test can kill the row. Row 18
+defaults payload bits that no operation kind of the record copier reads, and
+its equivalence runs did not finish. ``waivers.txt`` gives each row's runs.
 
 2.6 Coverage
 ------------

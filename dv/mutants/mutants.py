@@ -16,9 +16,12 @@ equiv: applies each row of equiv.csv to a copy of its module and proves the
       copy equal to the original, with eqy and no constraint on the inputs,
       or for a row that names a reset with a SymbiYosys miter that starts
       both copies in one state, asserts the reset in the first cycle and
-      leaves every input free after it. A row whose depth is "induct" is
-      proved net by net with Yosys's equivalence passes instead. Every row
-      has a time limit, and a row that reaches it is not proved.
+      leaves every input free after it. Such a row may add an assumption
+      module (assume: in its files), which restricts the inputs and may limit
+      the comparison of an output to the cycles it names. A row whose depth
+      is "induct" is proved net by net with Yosys's equivalence passes
+      instead. Every row has a time limit, and a row that reaches it is not
+      proved.
 """
 
 import argparse
@@ -346,7 +349,8 @@ def equiv_row(row, spec, work_root):
     # Macro models are read as black boxes, so both sides meet them at their pins.
     models = [path for path in spec["files"].split() if path.startswith("dv/models/")]
     models += [path[len("box:"):] for path in spec["files"].split() if path.startswith("box:")]
-    files = [path for path in spec["files"].split() if not path.startswith(("dv/models/", "box:"))]
+    assumptions = [path[len("assume:"):] for path in spec["files"].split() if path.startswith("assume:")]
+    files = [path for path in spec["files"].split() if not path.startswith(("dv/models/", "box:", "assume:"))]
     for side in ("gold", "gate"):
         for path in files:
             os.makedirs(os.path.dirname(os.path.join(folder, side, path)), exist_ok=True)
@@ -354,7 +358,10 @@ def equiv_row(row, spec, work_root):
     if row["file"] not in files or not apply_row(row, os.path.join(folder, "gate")):
         return row, "line-gone"
     if spec["reset"] != "-":
-        return reset_row(row, spec, folder, files, models)
+        return reset_row(row, spec, folder, files, models, assumptions)
+    if assumptions:
+        # Assumptions are only read into a miter from reset
+        return row, "not-proved"
     if spec["depth"] == "induct":
         return induct_row(row, spec, folder, files, models)
     config = os.path.join(folder, "m%s.eqy" % row["id"])
@@ -662,9 +669,28 @@ def rename_modules(paths, suffix):
             handle.write(text)
 
 
-def reset_harness(top, ports, reset):
-    """Miter of the two copies: reset in the first cycle, every input free after."""
+def reset_harness(top, ports, reset, assumption=None):
+    """Miter of the two copies: reset in the first cycle, every input free after.
+
+    An assumption module, given as (name, ports), is placed in the miter. Its
+    inputs are taken by name from first, the miter's inputs and the copies'
+    outputs (gold_<output>, gate_<output>). An output compare_<output> limits
+    the comparison of that output to the cycles in which it is high.
+    """
     name, level = reset.split("=")
+    inputs = [port for port, direction, _ in ports if direction == "input"]
+    outputs = [port for port, direction, _ in ports if direction == "output"]
+    compared = set()
+    if assumption:
+        for port, direction, _ in assumption[1]:
+            if direction == "output":
+                if not port.startswith("compare_") or port[len("compare_"):] not in outputs:
+                    raise ValueError("assumption output %s names no output of %s" % (port, top))
+                compared.add(port[len("compare_"):])
+            elif port != "first" and port not in inputs and not (
+                port.startswith(("gold_", "gate_")) and port[5:] in outputs
+            ):
+                raise ValueError("assumption input %s names no signal of the miter" % port)
     lines = ["module reset_miter (", "    input wire clk"]
     for port, direction, width in ports:
         if direction == "input" and port != "clk":
@@ -682,34 +708,61 @@ def reset_harness(top, ports, reset):
             signal = "%s_%s" % (instance, port) if direction == "output" else port
             connections.append("      .%s(%s)" % (port, signal))
         lines += ["", "  %s %s (" % (module, instance), ",\n".join(connections), "  );"]
+    if assumption:
+        connections = ["      .%s(%s)" % (port, port) for port, _, _ in assumption[1]]
+        lines += [""] + ["  wire compare_%s;" % port for port in sorted(compared)]
+        lines += ["", "  %s assumptions (" % assumption[0], ",\n".join(connections), "  );"]
     lines += ["", "  // Outputs after the reset cycle"]
-    for port, direction, _ in ports:
-        if direction == "output":
-            lines.append("  always @* if (!first) assert (gold_%s == gate_%s);" % (port, port))
+    for port in outputs:
+        enable = " && compare_%s" % port if port in compared else ""
+        lines.append("  always @* if (!first%s) assert (gold_%s == gate_%s);" % (enable, port, port))
     lines += ["", "endmodule", ""]
     return "\n".join(lines)
 
 
-def reset_row(row, spec, folder, files, models):
+def reset_row(row, spec, folder, files, models, assumptions=()):
     """Prove the two copies equal from a common reset, every input free after it."""
     include = os.path.join(ROOT, "rtl", "include")
     gold = [os.path.join(folder, "gold", path) for path in files]
     gate = [os.path.join(folder, "gate", path) for path in files]
     model_paths = [os.path.join(ROOT, path) for path in models]
+    assumption_paths = [os.path.join(ROOT, path) for path in assumptions]
     rename_modules(gate, "_gate")
     ports = module_ports(spec["top"], gold, include, model_paths, folder)
+    assumption = None
+    if assumption_paths:
+        # One assumption module a row, the only module of its file
+        with open(assumption_paths[0]) as handle:
+            names = re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M)
+        if len(assumption_paths) != 1 or len(names) != 1:
+            return row, "not-proved"
+        assumption = (names[0], module_ports(names[0], assumption_paths, include, [], folder))
+    try:
+        harness = reset_harness(spec["top"], ports, spec["reset"], assumption)
+    except ValueError as error:
+        print("mutant %s: %s" % (row["id"], error))
+        return row, "not-proved"
     with open(os.path.join(folder, "reset_miter.sv"), "w") as handle:
-        handle.write(reset_harness(spec["top"], ports, spec["reset"]))
+        handle.write(harness)
     script = "".join("read_verilog -lib -I%s %s; " % (include, path) for path in model_paths)
-    script += "read_verilog -sv -formal -I%s %s %s reset_miter.sv; " % (include, " ".join(gold), " ".join(gate))
+    script += "read_verilog -sv -formal -I%s %s %s %s reset_miter.sv; " % (
+        include,
+        " ".join(gold),
+        " ".join(gate),
+        " ".join(assumption_paths),
+    )
     script += "prep -top reset_miter; flatten; memory_map; setundef -zero; opt_clean; write_rtlil reset_miter.il"
     result = subprocess.run(["yosys", "-q", "-p", script], cwd=folder, capture_output=True, text=True)
     if result.returncode != 0 or not tie_initial_state(os.path.join(folder, "reset_miter.il")):
         return row, "not-proved"
     config = os.path.join(folder, "m%s.sby" % row["id"])
-    # depth "pdr" asks for an unbounded proof, a number for a bounded one
+    # depth "pdr" asks for an unbounded proof, a number for a bounded one.
+    # "scorr" first merges the registers that induction proves equal in the
+    # two copies, which leaves PDR only the logic that the fault reaches.
     if spec["depth"] == "pdr":
         settings = {"mode": "prove", "engine": "pdr"}
+    elif spec["depth"] == "scorr":
+        settings = {"mode": "prove", "engine": "scorr; pdr"}
     else:
         settings = {"mode": "bmc\ndepth %d" % int(spec["depth"]), "engine": "bmc3"}
     with open(config, "w") as handle:
