@@ -983,11 +983,13 @@ asserts equal, are.
 A run from reset may also hold the inputs to a rule of the unit that feeds the
 module, stated in an assumption module in ``dv/mutants/proofs/``. The same
 module can limit the comparison of an output to the cycles in which its
-consumer reads it. Every such rule is proved as a property of the feeding unit
-in ``make formal`` (section 2.4), and every such run fails on a planted
-difference that the rule does not hide. Depth ``scorr`` first merges the
-registers that induction proves equal in the two versions, so PDR is left with
-the logic that the fault reaches.
+consumer reads it. The rule is proved as a property of the feeding unit in
+``make formal`` (section 2.4), except for the links of row 61 given below, and
+every such run fails on a planted difference that the rule does not hide.
+Depth ``scorr`` first merges the registers that induction proves equal in the
+two versions, so PDR is left with the logic that the fault reaches. A run from
+reset fails after 600 s, or after the limit given in its row (900 s for row
+61).
 
 The third (depth ``induct``) takes a module too large to partition and proves
 it net by net with the equivalence passes of Yosys. Nets of the same name in
