@@ -42,44 +42,49 @@ module isl_gate_build (
   localparam [2:0] ST_BACK_DRAIN = 3'd6;
   localparam [2:0] ST_DONE = 3'd7;
 
-  reg     [             2:0] state_reg;
-  reg     [          LW-1:0] len_reg;
-  reg     [            31:0] cycle_reg;
-  reg     [          IW-1:0] idx_reg;
-  reg     [            33:0] sum_reg;
-  reg     [            33:0] prev_start_reg;
-  reg     [            33:0] prev_floor_reg;
-  reg                        prev_eff_reg;
-  reg     [             7:0] first_valid_reg;
-  reg     [            32:0] first_close_reg [0:7];
-  reg     [             7:0] next_inf_reg;
-  reg     [            32:0] next_close_reg  [0:7];
-  reg                        err_reg;
-  reg     [             7:0] gates0_reg;
-  reg                        done_reg;
-  reg                        back_valid_reg;
-  reg     [          IW-1:0] back_idx_reg;
-  reg     [            31:0] ivl_reg;
-  reg                        row_valid_reg;
-  reg     [          IW-1:0] row_idx_reg;
-  reg     [            31:0] row_start_reg;
-  reg     [             7:0] row_open_reg;
-  reg     [             7:0] row_close_reg;
-  reg                        ct_valid_reg;
-  reg     [          IW-1:0] ct_idx_reg;
-  reg     [`ISL_GM_CT_W-1:0] ct_row_reg;
+  reg     [   2:0] state_reg;
+  reg     [LW-1:0] len_reg;
+  reg     [  31:0] cycle_reg;
+  reg     [IW-1:0] idx_reg;
+  reg     [  33:0] sum_reg;
+  reg     [  33:0] prev_start_reg;
+  reg     [  33:0] prev_floor_reg;
+  reg              prev_eff_reg;
+  reg     [   7:0] first_valid_reg;
+  reg     [  32:0] first_close_reg [0:7];
+  reg     [   7:0] next_inf_reg;
+  reg     [  32:0] next_close_reg  [0:7];
+  reg              err_reg;
+  reg     [   7:0] gates0_reg;
+  reg              done_reg;
+  reg              back_valid_reg;
+  reg     [IW-1:0] back_idx_reg;
+  reg     [  31:0] ivl_reg;
+  reg              row_valid_reg;
+  reg     [IW-1:0] row_idx_reg;
+  reg     [  31:0] row_start_reg;
+  reg     [   7:0] row_open_reg;
+  reg     [   7:0] row_close_reg;
+  reg              ct_valid_reg;
+  reg     [IW-1:0] ct_idx_reg;
+  reg     [ 127:0] ct_low_reg;
+  reg     [   7:0] ct_borrow_reg;
+  reg     [ 127:0] ct_keep_reg;
+  reg     [ 127:0] ct_less_reg;
+  reg     [   7:0] ct_open_reg;
+  reg     [   7:0] ct_never_reg;
 
-  wire    [            31:0] row_ivl;
-  wire    [             7:0] row_gates;
-  wire    [            31:0] row_start;
-  wire    [            31:0] sum_sat;
-  wire    [            33:0] sum_next;
-  wire                       sum_short;
-  wire                       cycle_short;
-  wire                       row_eff;
-  wire                       back_eff;
-  wire                       list_empty;
-  integer                    c;
+  wire    [  31:0] row_ivl;
+  wire    [   7:0] row_gates;
+  wire    [  31:0] row_start;
+  wire    [  31:0] sum_sat;
+  wire    [  33:0] sum_next;
+  wire             sum_short;
+  wire             cycle_short;
+  wire             row_eff;
+  wire             back_eff;
+  wire             list_empty;
+  integer          c;
 
   assign row_ivl    = list_rdata[`ISL_GM_ROW_IVL];
   assign row_gates  = list_rdata[`ISL_GM_ROW_GATES];
@@ -221,20 +226,31 @@ module isl_gate_build (
     end
   end
 
-  // Backward pass pipeline: row register, distances, table write
+  // Backward pass pipeline: row register, distances, table write. The
+  // distance is split at bit 16 with the upper half formed for both borrows,
+  // and all parts are registered before the select, the clear and the
+  // never code, so that no borrow reaches a 32-bit fanout. A distance of all
+  // ones is never already.
+  reg [            16:0] ct_low [0:7];
+  reg [            16:0] ct_keep[0:7];
+  reg [            16:0] ct_less[0:7];
+  reg [            31:0] ct_diff[0:7];
   reg [`ISL_GM_CT_W-1:0] ct_row;
-  reg [            32:0] ct_diff;
 
   always @* begin
     for (c = 0; c < 8; c = c + 1) begin
-      ct_diff = next_close_reg[c] - {1'b0, row_start_reg};
-      if (!row_open_reg[c]) begin
-        ct_row[c*32+:32] = 32'd0;
-      end else if (next_inf_reg[c] || ct_diff[32] || (ct_diff[31:0] == `ISL_GM_NEVER)) begin
-        ct_row[c*32+:32] = `ISL_GM_NEVER;
-      end else begin
-        ct_row[c*32+:32] = ct_diff[31:0];
-      end
+      ct_low[c]  = {1'b0, next_close_reg[c][15:0]} - {1'b0, row_start_reg[15:0]};
+      ct_keep[c] = next_close_reg[c][32:16] - {1'b0, row_start_reg[31:16]};
+      ct_less[c] = next_close_reg[c][32:16] + ~{1'b0, row_start_reg[31:16]};
+    end
+  end
+
+  always @* begin
+    for (c = 0; c < 8; c = c + 1) begin
+      ct_diff[c] = {
+        ct_borrow_reg[c] ? ct_less_reg[c*16+:16] : ct_keep_reg[c*16+:16], ct_low_reg[c*16+:16]
+      };
+      ct_row[c*32+:32] = {32{ct_open_reg[c]}} & (ct_diff[c] | {32{ct_never_reg[c]}});
     end
   end
 
@@ -257,7 +273,14 @@ module isl_gate_build (
     end
 
     ct_idx_reg <= row_idx_reg;
-    ct_row_reg <= ct_row;
+    for (c = 0; c < 8; c = c + 1) begin
+      ct_low_reg[c*16+:16]  <= ct_low[c][15:0];
+      ct_borrow_reg[c]      <= ct_low[c][16];
+      ct_keep_reg[c*16+:16] <= ct_keep[c][15:0];
+      ct_less_reg[c*16+:16] <= ct_less[c][15:0];
+      ct_open_reg[c]        <= row_open_reg[c];
+      ct_never_reg[c]       <= next_inf_reg[c] || (ct_low[c][16] ? ct_less[c][16] : ct_keep[c][16]);
+    end
   end
 
   assign list_en    = (state_reg == ST_FWD_READ) || (state_reg == ST_FWD_DATA) ||
@@ -269,7 +292,7 @@ module isl_gate_build (
 
   assign ct_en = ct_valid_reg && !abort;
   assign ct_addr = ct_idx_reg;
-  assign ct_wdata = ct_row_reg;
+  assign ct_wdata = ct_row;
 
   assign done = done_reg;
   assign err = err_reg || list_empty;

@@ -95,7 +95,10 @@ module isl_gate_frame (
   reg     [   1:0] mpk_id_reg;
   reg     [  31:0] off_t;
   reg     [  31:0] off_x;
+  reg     [  31:0] off_back;
+  reg     [  31:0] off_last     [0:7];
   reg     [   3:0] nvalid;
+  integer          k;
 
   assign rx_type    = s_rx_entry[`ISL_RXE_TYPE];
   assign rx_payload = s_rx_entry[`ISL_RXE_PAYLOAD];
@@ -106,18 +109,27 @@ module isl_gate_frame (
   assign rx_last    = rx_ctrl[`ISL_RXD_LAST];
   assign rx_nbytes  = rx_ctrl[`ISL_RXD_NBYTES];
 
-  // A last entry without octets is timed at the octet before it
+  // A last entry without octets is timed at the octet before it. Every
+  // candidate offset is formed from the register, and the entry only
+  // selects, because the entry arrives late from the receive FIFO.
+  always @* begin
+    for (k = 0; k < 8; k = k + 1) begin
+      off_last[k] = off_next_reg + {13'd0, oct_step(k[2:0])};
+    end
+    off_back = (off_next_reg == 32'd0) ? 32'd0 : off_next_reg - LAST_BACK;
+  end
+
   always @* begin
     off_t  = off_next_reg;
-    off_x  = off_next_reg + {13'd0, oct_step(3'd7)};
+    off_x  = off_last[7];
     nvalid = 4'd8;
     if (rx_last) begin
       nvalid = rx_nbytes;
       if (rx_nbytes == 4'd0) begin
-        off_t = (off_next_reg == 32'd0) ? 32'd0 : off_next_reg - LAST_BACK;
-        off_x = off_t;
+        off_t = off_back;
+        off_x = off_back;
       end else begin
-        off_x = off_next_reg + {13'd0, oct_step(rx_nbytes[2:0] - 1'b1)};
+        off_x = off_last[rx_nbytes[2:0]-1'b1];
       end
     end
   end

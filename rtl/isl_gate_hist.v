@@ -112,10 +112,22 @@ module isl_gate_hist (
   reg              s_wr_reg;
   integer          i;
 
+  // Compare in halves, to keep the chain short behind the wide fanout of
+  // the lookup times
+  function automatic at_or_before;
+    input [`ISL_GM_TIME_W-1:0] slot_time;
+    input [`ISL_GM_TIME_W-1:0] lookup_time;
+    begin
+      at_or_before = (slot_time[`ISL_GM_TIME_W-1:32] < lookup_time[`ISL_GM_TIME_W-1:32]) ||
+                     ((slot_time[`ISL_GM_TIME_W-1:32] == lookup_time[`ISL_GM_TIME_W-1:32]) &&
+                      (slot_time[31:0] <= lookup_time[31:0]));
+    end
+  endfunction
+
   always @(posedge clk) begin
     for (i = 0; i < D; i = i + 1) begin
-      a_le_reg[i] <= valid_reg[i] && (slots[i*RW+:`ISL_GM_TIME_W] <= a_time);
-      s_le_reg[i] <= valid_reg[i] && (slots[i*RW+:`ISL_GM_TIME_W] <= s_time);
+      a_le_reg[i] <= valid_reg[i] && at_or_before(slots[i*RW+:`ISL_GM_TIME_W], a_time);
+      s_le_reg[i] <= valid_reg[i] && at_or_before(slots[i*RW+:`ISL_GM_TIME_W], s_time);
     end
     a_newest_reg <= newest;
     s_newest_reg <= newest;

@@ -142,6 +142,24 @@ module isl_gate_phase (
       .linear(mul_linear)
   );
 
+  // 32-bit add for the low half of the shared adder. The upper 16 bits are
+  // formed for both carries and selected, to halve the carry chain behind
+  // the operand select.
+  function automatic [32:0] add_low;
+    input [31:0] augend;
+    input [31:0] addend;
+    input carry;
+    reg [16:0] low;
+    reg [16:0] high_zero;
+    reg [16:0] high_one;
+    begin
+      low       = {1'b0, augend[15:0]} + {1'b0, addend[15:0]} + {16'd0, carry};
+      high_zero = {1'b0, augend[31:16]} + {1'b0, addend[31:16]};
+      high_one  = {1'b0, augend[31:16]} + {1'b0, addend[31:16]} + 17'd1;
+      add_low   = {low[16] ? high_one : high_zero, low[15:0]};
+    end
+  endfunction
+
   // =========================================================================
   // State
   // =========================================================================
@@ -173,6 +191,7 @@ module isl_gate_phase (
   reg [           W-1:0] c_lim_mono_reg;
   reg                    c_final_reg;
   reg [            32:0] c_last_reg;
+  reg [            31:0] c_gap_reg;
   reg                    c_err_reg;
   reg [             7:0] c_gates0_reg;
   reg                    build_start_reg;
@@ -445,7 +464,7 @@ module isl_gate_phase (
 
           `ISL_GM_SQ_C_MUL_T: begin
             c_change_reg   <= mul_linear;
-            alu_low_reg    <= {1'b0, c_now_reg[31:0]} + {1'b0, `ISL_GM_CHANGE_LEAD};
+            alu_low_reg    <= add_low(c_now_reg[31:0], `ISL_GM_CHANGE_LEAD, 1'b0);
             alu_a_high_reg <= c_now_reg[63:32];
             alu_b_high_reg <= 32'd0;
             alu_sub_reg    <= 1'b0;
@@ -463,7 +482,7 @@ module isl_gate_phase (
             if (build_done) begin
               c_err_reg      <= build_err;
               c_gates0_reg   <= build_gates0;
-              alu_low_reg    <= {1'b0, c_change_reg[31:0]} + {1'b0, ~c_base_reg[31:0]} + 33'd1;
+              alu_low_reg    <= add_low(c_change_reg[31:0], ~c_base_reg[31:0], 1'b1);
               alu_a_high_reg <= c_change_reg[63:32];
               alu_b_high_reg <= ~c_base_reg[63:32];
               alu_sub_reg    <= 1'b1;
@@ -490,7 +509,7 @@ module isl_gate_phase (
               c_e_reg   <= c_change_reg;
               state_reg <= `ISL_GM_SQ_C_RUN;
             end else begin
-              alu_low_reg    <= {1'b0, c_change_reg[31:0]} + {1'b0, c_cycle_reg - mod_rem};
+              alu_low_reg    <= add_low(c_change_reg[31:0], c_gap_reg, 1'b0);
               alu_a_high_reg <= c_change_reg[63:32];
               alu_b_high_reg <= 32'd0;
               alu_sub_reg    <= 1'b0;
@@ -507,7 +526,7 @@ module isl_gate_phase (
           // The last cycle of the running list ends at the change
           `ISL_GM_SQ_C_RUN: begin
             if (running_reg) begin
-              alu_low_reg <= {1'b0, c_e_reg[31:0]} + {1'b0, ~anchor_reg[op_bank_reg][31:0]} + 33'd1;
+              alu_low_reg <= add_low(c_e_reg[31:0], ~anchor_reg[op_bank_reg][31:0], 1'b1);
               alu_a_high_reg <= c_e_reg[63:32];
               alu_b_high_reg <= ~anchor_reg[op_bank_reg][63:32];
               alu_sub_reg <= 1'b1;
@@ -533,13 +552,13 @@ module isl_gate_phase (
             if (mod_rem > ext_reg[op_bank_reg]) begin
               c_last_reg <= {1'b0, mod_rem};
             end else begin
-              c_last_reg <= {1'b0, mod_rem} + {1'b0, op_cycle_now};
+              c_last_reg <= add_low(mod_rem, op_cycle_now, 1'b0);
             end
             state_reg <= `ISL_GM_SQ_C_SUB_LAST;
           end
 
           `ISL_GM_SQ_C_SUB_LAST: begin
-            alu_low_reg    <= {1'b0, c_e_reg[31:0]} + {1'b0, ~c_last_reg[31:0]} + 33'd1;
+            alu_low_reg    <= add_low(c_e_reg[31:0], ~c_last_reg[31:0], 1'b1);
             alu_a_high_reg <= c_e_reg[63:32];
             alu_b_high_reg <= ~{31'd0, c_last_reg[32]};
             alu_sub_reg    <= 1'b1;
@@ -551,7 +570,7 @@ module isl_gate_phase (
             c_sf_reg    <= alu_res_reg;
             c_final_reg <= 1'b1;
             if (c_last_reg >= {1'b0, op_cycle_now}) begin
-              alu_low_reg    <= {1'b0, alu_res_reg[31:0]} + {1'b0, op_cycle_now};
+              alu_low_reg    <= add_low(alu_res_reg[31:0], op_cycle_now, 1'b0);
               alu_a_high_reg <= alu_res_reg[63:32];
               alu_b_high_reg <= 32'd0;
               alu_sub_reg    <= 1'b0;
@@ -569,7 +588,7 @@ module isl_gate_phase (
           end
 
           `ISL_GM_SQ_C_MONO_E: begin
-            alu_low_reg    <= {1'b0, c_e_reg[31:0]} + {1'b0, ~offset[31:0]} + 33'd1;
+            alu_low_reg    <= add_low(c_e_reg[31:0], ~offset[31:0], 1'b1);
             alu_a_high_reg <= c_e_reg[63:32];
             alu_b_high_reg <= ~offset[63:32];
             alu_sub_reg    <= 1'b1;
@@ -579,7 +598,7 @@ module isl_gate_phase (
 
           `ISL_GM_SQ_C_MONO_SF: begin
             c_e_mono_reg   <= alu_res_reg;
-            alu_low_reg    <= {1'b0, c_sf_reg[31:0]} + {1'b0, ~offset[31:0]} + 33'd1;
+            alu_low_reg    <= add_low(c_sf_reg[31:0], ~offset[31:0], 1'b1);
             alu_a_high_reg <= c_sf_reg[63:32];
             alu_b_high_reg <= ~offset[63:32];
             ret_reg        <= `ISL_GM_SQ_C_MONO_LIM;
@@ -588,7 +607,7 @@ module isl_gate_phase (
 
           `ISL_GM_SQ_C_MONO_LIM: begin
             c_sf_mono_reg  <= alu_res_reg;
-            alu_low_reg    <= {1'b0, c_lim_reg[31:0]} + {1'b0, ~offset[31:0]} + 33'd1;
+            alu_low_reg    <= add_low(c_lim_reg[31:0], ~offset[31:0], 1'b1);
             alu_a_high_reg <= c_lim_reg[63:32];
             alu_b_high_reg <= ~offset[63:32];
             ret_reg        <= `ISL_GM_SQ_C_CHECK;
@@ -600,7 +619,7 @@ module isl_gate_phase (
           // commit cannot be redone, so a hold inside the lead is refused.
           `ISL_GM_SQ_C_CHECK: begin
             c_lim_mono_reg <= alu_res_reg;
-            alu_low_reg    <= {1'b0, alu_res_reg[31:0]} + {1'b0, ~c_lead_reg[31:0]} + 33'd1;
+            alu_low_reg    <= add_low(alu_res_reg[31:0], ~c_lead_reg[31:0], 1'b1);
             alu_a_high_reg <= alu_res_reg[63:32];
             alu_b_high_reg <= ~c_lead_reg[63:32];
             ret_reg        <= `ISL_GM_SQ_C_ARM;
@@ -640,6 +659,13 @@ module isl_gate_phase (
         endcase
       end
     end
+  end
+
+  // The step from the remainder to the next cycle start, for the commit's
+  // change time. The remainder holds from its done cycle, so the register
+  // is ready in the state after it.
+  always @(posedge clk) begin
+    c_gap_reg <= c_cycle_reg - mod_rem;
   end
 
   // =========================================================================

@@ -87,6 +87,32 @@ module isl_gate_step (
   localparam LW = `ISL_GM_LEN_W;
   localparam SQ = `ISL_GM_SQ_W;
 
+  // 32-bit add for the low half of the shared adder, upper 16 bits formed
+  // for both carries
+  function automatic [32:0] add_low;
+    input [31:0] augend;
+    input [31:0] addend;
+    input carry;
+    reg [16:0] low;
+    reg [16:0] high_zero;
+    reg [16:0] high_one;
+    begin
+      low       = {1'b0, augend[15:0]} + {1'b0, addend[15:0]} + {16'd0, carry};
+      high_zero = {1'b0, augend[31:16]} + {1'b0, addend[31:16]};
+      high_one  = {1'b0, augend[31:16]} + {1'b0, addend[31:16]} + 17'd1;
+      add_low   = {low[16] ? high_one : high_zero, low[15:0]};
+    end
+  endfunction
+
+  // Two's complement with the carry into the upper half taken from a zero
+  // test of the lower half, not from a 64-bit chain
+  function automatic [W-1:0] negate;
+    input [W-1:0] value;
+    begin
+      negate = {~value[W-1:32] + {31'd0, value[31:0] == 32'd0}, ~value[31:0] + 32'd1};
+    end
+  endfunction
+
   // =========================================================================
   // State
   // =========================================================================
@@ -198,7 +224,7 @@ module isl_gate_step (
       `ISL_GM_SQ_S_BEGIN: begin
         load_valid_next = 1'b0;
         alu_req         = 1'b1;
-        alu_low_req     = {1'b0, s_time_reg[31:0]} + {1'b0, s_offset_reg[31:0]};
+        alu_low_req     = add_low(s_time_reg[31:0], s_offset_reg[31:0], 1'b0);
         alu_a_high_req  = s_time_reg[63:32];
         alu_b_high_req  = s_offset_reg[63:32];
         alu_sub_req     = 1'b0;
@@ -214,7 +240,7 @@ module isl_gate_step (
         s_len_next  = op_len;
         if (pend) begin
           alu_req        = 1'b1;
-          alu_low_req    = {1'b0, alu_res[31:0]} + {1'b0, ~pend_e[31:0]} + 33'd1;
+          alu_low_req    = add_low(alu_res[31:0], ~pend_e[31:0], 1'b1);
           alu_a_high_req = alu_res[63:32];
           alu_b_high_req = ~pend_e[63:32];
           alu_sub_req    = 1'b1;
@@ -255,7 +281,7 @@ module isl_gate_step (
           state_req   = `ISL_GM_SQ_S_CHG;
         end else if (pend && pend_final) begin
           alu_req        = 1'b1;
-          alu_low_req    = {1'b0, s_ptp_reg[31:0]} + {1'b0, ~pend_sf[31:0]} + 33'd1;
+          alu_low_req    = add_low(s_ptp_reg[31:0], ~pend_sf[31:0], 1'b1);
           alu_a_high_req = s_ptp_reg[63:32];
           alu_b_high_req = ~pend_sf[63:32];
           alu_sub_req    = 1'b1;
@@ -281,7 +307,7 @@ module isl_gate_step (
 
       `ISL_GM_SQ_S_ANCHOR: begin
         alu_req        = 1'b1;
-        alu_low_req    = {1'b0, s_ptp_reg[31:0]} + {1'b0, ~op_anchor[31:0]} + 33'd1;
+        alu_low_req    = add_low(s_ptp_reg[31:0], ~op_anchor[31:0], 1'b1);
         alu_a_high_req = s_ptp_reg[63:32];
         alu_b_high_req = ~op_anchor[63:32];
         alu_sub_req    = 1'b1;
@@ -298,7 +324,7 @@ module isl_gate_step (
           mod_dividend_req = alu_res;
           ret_req          = `ISL_GM_SQ_S_PHASE;
         end else begin
-          mod_dividend_req = ~alu_res + 1'b1;
+          mod_dividend_req = negate(alu_res);
           ret_req          = `ISL_GM_SQ_S_PHASE_NEG;
         end
       end
@@ -355,7 +381,7 @@ module isl_gate_step (
         s_gates_next     = srch_rdata[`ISL_GM_ROW_GATES];
         s_row_start_next = srch_rdata[`ISL_GM_ROW_START];
         alu_req          = 1'b1;
-        alu_low_req      = {1'b0, s_ptp_reg[31:0]} + {1'b0, ~s_phase_reg} + 33'd1;
+        alu_low_req      = add_low(s_ptp_reg[31:0], ~s_phase_reg, 1'b1);
         alu_a_high_req   = s_ptp_reg[63:32];
         alu_b_high_req   = 32'hFFFFFFFF;
         alu_sub_req      = 1'b1;
@@ -366,7 +392,7 @@ module isl_gate_step (
       `ISL_GM_SQ_S_CS: begin
         s_delta_next   = s_phase_reg - s_row_start_reg;
         alu_req        = 1'b1;
-        alu_low_req    = {1'b0, alu_res[31:0]} + {1'b0, ~s_offset_reg[31:0]} + 33'd1;
+        alu_low_req    = add_low(alu_res[31:0], ~s_offset_reg[31:0], 1'b1);
         alu_a_high_req = alu_res[63:32];
         alu_b_high_req = ~s_offset_reg[63:32];
         ret_req        = `ISL_GM_SQ_S_CS_MONO;
@@ -382,7 +408,7 @@ module isl_gate_step (
       `ISL_GM_SQ_S_CHG: begin
         if (pend && !s_swap_reg) begin
           alu_req        = 1'b1;
-          alu_low_req    = {1'b0, pend_e[31:0]} + {1'b0, ~s_offset_reg[31:0]} + 33'd1;
+          alu_low_req    = add_low(pend_e[31:0], ~s_offset_reg[31:0], 1'b1);
           alu_a_high_req = pend_e[63:32];
           alu_b_high_req = ~s_offset_reg[63:32];
           alu_sub_req    = 1'b1;
@@ -400,7 +426,7 @@ module isl_gate_step (
       `ISL_GM_SQ_S_CHG_SF: begin
         s_e_mono_next  = alu_res;
         alu_req        = 1'b1;
-        alu_low_req    = {1'b0, pend_sf[31:0]} + {1'b0, ~s_offset_reg[31:0]} + 33'd1;
+        alu_low_req    = add_low(pend_sf[31:0], ~s_offset_reg[31:0], 1'b1);
         alu_a_high_req = pend_sf[63:32];
         alu_b_high_req = ~s_offset_reg[63:32];
         ret_req        = `ISL_GM_SQ_S_CHG_LIM;
@@ -410,7 +436,7 @@ module isl_gate_step (
       `ISL_GM_SQ_S_CHG_LIM: begin
         s_sf_mono_next = alu_res;
         alu_req        = 1'b1;
-        alu_low_req    = {1'b0, pend_lim[31:0]} + {1'b0, ~s_offset_reg[31:0]} + 33'd1;
+        alu_low_req    = add_low(pend_lim[31:0], ~s_offset_reg[31:0], 1'b1);
         alu_a_high_req = pend_lim[63:32];
         alu_b_high_req = ~s_offset_reg[63:32];
         ret_req        = `ISL_GM_SQ_S_CHG_DONE;
