@@ -486,8 +486,29 @@ module isl_rx_port (
   // -------------------------------------------------------------------------
   // Hold stage: latency compensation and key compare
   // -------------------------------------------------------------------------
-  wire [LOW_DIFF_W-1:0] low_cur = {1'b0, hold_low_reg} - {{(LOW_DIFF_W - `ISL_LATCOMP_W) {1'b0}}, active_latcomp_reg};
-  wire [LOW_DIFF_W-1:0] low_pending = {1'b0, hold_low_reg} - {{(LOW_DIFF_W - `ISL_LATCOMP_W) {1'b0}}, pending_latcomp};
+  // The compensation is subtracted from the lower 32 bits only. The bits
+  // above take the borrow by a select, so that the sign and carry that pick
+  // the upper time half follow a 32-bit chain, not a 42-bit one.
+  localparam UPPER_W = LOW_SUM_W - `ISL_LATCOMP_W;
+
+  function automatic [LOW_DIFF_W-1:0] compensate;
+    input [LOW_SUM_W-1:0] sum;
+    input [`ISL_LATCOMP_W-1:0] latcomp;
+    reg [`ISL_LATCOMP_W:0] low;
+    reg [UPPER_W-1:0] upper;
+    begin
+      low = {1'b0, sum[`ISL_LATCOMP_W-1:0]} - {1'b0, latcomp};
+      upper = sum[LOW_SUM_W-1:`ISL_LATCOMP_W];
+      compensate = {
+        low[`ISL_LATCOMP_W] && (upper == {UPPER_W{1'b0}}),
+        low[`ISL_LATCOMP_W] ? upper - 1'b1 : upper,
+        low[`ISL_LATCOMP_W-1:0]
+      };
+    end
+  endfunction
+
+  wire [LOW_DIFF_W-1:0] low_cur = compensate(hold_low_reg, active_latcomp_reg);
+  wire [LOW_DIFF_W-1:0] low_pending = compensate(hold_low_reg, pending_latcomp);
 
   wire [    HALF_W-1:0] high_cur = low_cur[LOW_DIFF_W-1] ? hold_high_dec_reg :
                                      (low_cur[HALF_W] ? hold_high_inc_reg : hold_high_reg);
