@@ -43,6 +43,11 @@ set_keep_hierarchy isl_port_pipe*
 
 read_sdc $sdc
 
+# Aim at nine tenths of the period. At the full period synthesis gives the
+# slack it estimates back for area, and those paths then miss in the path
+# report, which counts wires and repair more strictly.
+set_layout_estimate -figures {aim 0.9}
+
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
