@@ -144,13 +144,12 @@ module isl_trg_chain (
   reg  [   2:0] stage_reg;
   reg  [   1:0] ref_reg;
   reg  [   2:0] prev_slot_reg;
-  reg  [  31:0] prev_limit_reg;
-  reg  [   1:0] prev_mode_reg;
   reg  [TW-1:0] ref_time_reg;
   reg  [TW-1:0] limit_reg;
   reg  [   1:0] limit_mode_reg;
   reg  [  15:0] base_reg;
   reg  [   2:0] count_reg;
+  reg           entered_reg;
 
   reg           fire_valid_reg;
   reg  [TW-1:0] fire_event_reg;
@@ -173,6 +172,38 @@ module isl_trg_chain (
   wire          arm_now = arm_cmd && !busy_now;
 
   // =========================================================================
+  // Values of a stage entered in the batch before
+  // =========================================================================
+  // The threshold, time and mode of every stage in both views are copied in
+  // every cycle, and a stage entered in the batch before takes its values
+  // from the copies of that cycle. An adoption or a delayed apply at the end
+  // of the entry cycle may already have changed either view.
+  localparam COPIES = 2 * S;
+
+  reg [   COPIES-1:0] entry_pick_reg;
+  reg [COPIES*16-1:0] thr_copy_reg;
+  reg [COPIES*32-1:0] time_copy_reg;
+  reg [ COPIES*2-1:0] mode_copy_reg;
+  reg [         15:0] entry_thr;
+  reg [         31:0] prev_limit;
+  reg [          1:0] prev_mode;
+
+  always @* begin
+    entry_thr  = 16'd0;
+    prev_limit = 32'd0;
+    prev_mode  = 2'd0;
+    for (k = 0; k < COPIES; k = k + 1) begin
+      entry_thr  = entry_thr | (thr_copy_reg[k*16+:16] & {16{entry_pick_reg[k]}});
+      prev_limit = prev_limit | (time_copy_reg[k*32+:32] & {32{entry_pick_reg[k]}});
+      prev_mode  = prev_mode | (mode_copy_reg[k*2+:2] & {2{entry_pick_reg[k]}});
+    end
+  end
+
+  // Remaining count before the batch plus the hits of the batch before
+  // (count_reg), which the compare below takes off
+  wire [  15:0] base_now = entered_reg ? entry_thr : base_reg;
+
+  // =========================================================================
   // Reference at the start of the batch
   // =========================================================================
   reg  [ N-1:0] start_expire;
@@ -191,23 +222,22 @@ module isl_trg_chain (
         start_expire[k] = (limit_mode_reg == `ISL_TRG_MODE_WINDOW) && old_rank[1];
         start_block[k]  = (limit_mode_reg == `ISL_TRG_MODE_TIMER) && !old_rank[1] && !old_rank[0];
       end else if (ref_reg == REF_PREV) begin
-        start_expire[k] = (prev_mode_reg == `ISL_TRG_MODE_WINDOW) &&
-            diff_gt(prev_diff, prev_limit_reg);
-        start_block[k] = (prev_mode_reg == `ISL_TRG_MODE_TIMER) &&
-            !diff_ge(prev_diff[DW-1:16], prev_limit_reg);
+        start_expire[k] = (prev_mode == `ISL_TRG_MODE_WINDOW) && diff_gt(prev_diff, prev_limit);
+        start_block[k] = (prev_mode == `ISL_TRG_MODE_TIMER) &&
+            !diff_ge(prev_diff[DW-1:16], prev_limit);
       end else begin
         start_expire[k] = 1'b0;
         start_block[k]  = 1'b0;
       end
       // the stage's remaining count at most k + 1 after the matches so far
-      remain_le[k] = (base_reg <= {13'd0, count_reg} + k[15:0] + 16'd1);
+      remain_le[k] = (base_now <= {13'd0, count_reg} + k[15:0] + 16'd1);
     end
     wm_rank = time_order(wm_time, limit_reg);
     if (ref_reg == REF_OLD) begin
       start_wm_expire = (limit_mode_reg == `ISL_TRG_MODE_WINDOW) && wm_rank[1];
     end else if (ref_reg == REF_PREV) begin
-      start_wm_expire = (prev_mode_reg == `ISL_TRG_MODE_WINDOW) &&
-          diff_gt(cross_wm_diff_padded[prev_slot_reg*DW+:DW], prev_limit_reg);
+      start_wm_expire = (prev_mode == `ISL_TRG_MODE_WINDOW) &&
+          diff_gt(cross_wm_diff_padded[prev_slot_reg*DW+:DW], prev_limit);
     end else begin
       start_wm_expire = 1'b0;
     end
@@ -324,14 +354,17 @@ module isl_trg_chain (
   localparam MODE_LSB = 71;
   localparam STOP_BIT = 3;
 
-  wire [`ISL_TRG_CFG_W-1:0] entry_cfg = entry_view ? cfg_applied : cfg_active;
-  wire [15:0] entry_thr = entry_cfg[st*SCW+THR_LSB+:16];
-  wire [31:0] entry_time = entry_cfg[st*SCW+TIME_LSB+:32];
-  wire [1:0] entry_mode = entry_cfg[st*SCW+MODE_LSB+:2];
+  function [15:0] clamp_thr;
+    input [15:0] thr;
+    begin
+      clamp_thr = (thr == 16'd0) ? 16'd1 : thr;
+    end
+  endfunction
+
   wire [  `ISL_TRG_QC_W-1:0] fire_qc = fire_view ? cfg_applied[QCL+:`ISL_TRG_QC_W] : cfg_active[QCL+:`ISL_TRG_QC_W];
   wire fire_stop = fire_qc[STOP_BIT];
 
-  wire [TW:0] limit_sum = sum({1'b0, ref_time_reg}, {33'd0, prev_limit_reg, 16'd0}, 1'b0);
+  wire [TW:0] limit_sum = sum({1'b0, ref_time_reg}, {33'd0, prev_limit, 16'd0}, 1'b0);
   wire [TW-1:0] limit_next = limit_sum[TW-1:0];
 
   always @(posedge clk) begin
@@ -342,12 +375,18 @@ module isl_trg_chain (
       prev_slot_reg  <= 3'd0;
       base_reg       <= 16'd1;
       count_reg      <= 3'd0;
+      entered_reg    <= 1'b0;
+      entry_pick_reg <= {COPIES{1'b0}};
       fire_valid_reg <= 1'b0;
     end else begin
-      armed_reg <= live;
-      stage_reg <= st;
-      count_reg <= hits;
-      base_reg       <= entered ? ((entry_thr == 16'd0) ? 16'd1 : entry_thr) : base_reg - {13'd0, count_reg};
+      armed_reg   <= live;
+      stage_reg   <= st;
+      count_reg   <= hits;
+      base_reg    <= base_now - {13'd0, count_reg};
+      entered_reg <= entered;
+      for (k = 0; k < COPIES; k = k + 1) begin
+        entry_pick_reg[k] <= {entry_view, st} == k[3:0];
+      end
       fire_valid_reg <= fire;
       case (chain_ref)
         CHAIN_SLOT: begin
@@ -366,21 +405,30 @@ module isl_trg_chain (
     end
   end
 
+  // Stage values of both views, active first
   always @(posedge clk) begin
-    if (chain_ref == CHAIN_SLOT) begin
-      prev_limit_reg <= entry_time;
-      prev_mode_reg  <= entry_mode;
-      ref_time_reg   <= slot_time_padded[ref_slot*TW+:TW];
+    for (k = 0; k < S; k = k + 1) begin
+      thr_copy_reg[k*16+:16]      <= clamp_thr(cfg_active[k*SCW+THR_LSB+:16]);
+      thr_copy_reg[(S+k)*16+:16]  <= clamp_thr(cfg_applied[k*SCW+THR_LSB+:16]);
+      time_copy_reg[k*32+:32]     <= cfg_active[k*SCW+TIME_LSB+:32];
+      time_copy_reg[(S+k)*32+:32] <= cfg_applied[k*SCW+TIME_LSB+:32];
+      mode_copy_reg[k*2+:2]       <= cfg_active[k*SCW+MODE_LSB+:2];
+      mode_copy_reg[(S+k)*2+:2]   <= cfg_applied[k*SCW+MODE_LSB+:2];
     end
+  end
+
+  // The reference time is read only in the cycle after a slot entry and the
+  // firing values only in the cycle after a firing, so they are loaded in
+  // every cycle without an enable from the late outcome.
+  always @(posedge clk) begin
+    ref_time_reg   <= slot_time_padded[ref_slot*TW+:TW];
+    fire_event_reg <= slot_time_padded[fire_slot*TW+:TW];
+    fire_delay_reg <= fire_qc[`ISL_TRG_QC_DELAY];
+    fire_width_reg <= fire_qc[`ISL_TRG_QC_WIDTH];
+    fire_stop_reg  <= fire_stop;
     if (ref_reg == REF_PREV) begin
       limit_reg      <= limit_next;
-      limit_mode_reg <= prev_mode_reg;
-    end
-    if (fire) begin
-      fire_event_reg <= slot_time_padded[fire_slot*TW+:TW];
-      fire_delay_reg <= fire_qc[`ISL_TRG_QC_DELAY];
-      fire_width_reg <= fire_qc[`ISL_TRG_QC_WIDTH];
-      fire_stop_reg  <= fire_stop;
+      limit_mode_reg <= prev_mode;
     end
   end
 

@@ -438,6 +438,7 @@ module tb;
 
     batch_t stim_q[$];
     bit [TW-1:0] lane_t;
+    longint unsigned last_apply_cycle = 0;
 
     function automatic bit [EW-1:0] pack(input ev_t e);
         bit [EW-1:0] d;
@@ -486,6 +487,7 @@ module tb;
                 cfg_apply = 1'b1;
                 cfg_key   = b.key;
                 model_apply(b.key);
+                last_apply_cycle = cycle;
             end
             for (int k = 0; k < b.n; k++) begin
                 ev_valid[k] = 1'b1;
@@ -719,6 +721,53 @@ module tb;
                 if (dut.g_seq[q].u_chain.ref_slot >= N || dut.g_seq[q].u_chain.fire_slot >= N)
                     fail($sformatf("sequencer %0d: reference slot %0d, fire slot %0d", q,
                                    dut.g_seq[q].u_chain.ref_slot, dut.g_seq[q].u_chain.fire_slot));
+            end
+        end
+    end
+
+    // =========================================================================
+    // Entries that the count stage carries into the next cycle
+    // =========================================================================
+    // The chain registers an entry and reads the entered stage's values a
+    // cycle later. Counted here: an entry followed by hits of the next batch
+    // in the same stage, hits after the entry in the entry batch, and a slot
+    // entry in the cycle in which the adoption (entry before the key) or the
+    // delayed apply (entry at or after the key) changes the view it read, to
+    // different values of that stage.
+    localparam int SCW = `ISL_TRG_SC_W;
+    localparam int CW = `ISL_TRG_CFG_W;
+    int unsigned entry_then_hits = 0;
+    int unsigned entry_with_hits = 0;
+    int unsigned entry_at_adopt = 0;
+    int unsigned entry_at_apply = 0;
+
+    function automatic bit stage_differs(input bit [CW-1:0] a, input bit [CW-1:0] b, input int s);
+        bit [SCW-1:0] x;
+        bit [SCW-1:0] y;
+        x = a[s*SCW+:SCW];
+        y = b[s*SCW+:SCW];
+        return eff(x[`ISL_TRG_SC_THR]) != eff(y[`ISL_TRG_SC_THR]) || x[`ISL_TRG_SC_TIME] != y[`ISL_TRG_SC_TIME]
+               || x[`ISL_TRG_SC_MODE] != y[`ISL_TRG_SC_MODE];
+    endfunction
+
+    for (genvar q = 0; q < Q; q++) begin : g_entry_cases
+        wire       slot_entry = dut.g_seq[q].u_chain.entered && !dut.g_seq[q].u_chain.from_start
+                                && dut.g_seq[q].u_chain.live;
+        wire       entry_view = dut.g_seq[q].u_chain.entry_view;
+        wire [2:0] entry_stage = dut.g_seq[q].u_chain.st;
+        always @(posedge clk) begin
+            if (rst_n) begin
+                if (dut.g_seq[q].u_chain.entered_reg && !dut.g_seq[q].u_chain.arm_now
+                    && dut.g_seq[q].u_chain.start_hit != 0)
+                    entry_then_hits++;
+                if (dut.g_seq[q].u_chain.entered_reg && dut.g_seq[q].u_chain.count_reg != 0)
+                    entry_with_hits++;
+                if (slot_entry && !entry_view && dut.adopt
+                    && stage_differs(dut.active_reg[q*CW+:CW], dut.applied_reg[q*CW+:CW], entry_stage))
+                    entry_at_adopt++;
+                if (slot_entry && entry_view && dut.apply_d2_reg
+                    && stage_differs(dut.applied_reg[q*CW+:CW], dut.shadow[q*CW+:CW], entry_stage))
+                    entry_at_apply++;
             end
         end
     end

@@ -514,32 +514,36 @@
         return e;
     endfunction
 
+    function automatic batch_t random_batch(input int load_pct, input int spread);
+        batch_t b;
+        int ports[$];
+        b = empty_batch();
+        if ($urandom_range(0, 99) < load_pct) begin
+            b.n = $urandom_range(1, 5);
+            ports = '{0, 1, 2, 3};
+            ports.shuffle();
+            for (int k = 0; k < b.n; k++) begin
+                bit [TW-1:0] t;
+                t = lane_time(70, (k == 0) ? spread : spread / 4);
+                b.ev[k] = random_event(t, (k < 4) ? ports[k] : 0);
+            end
+            // equal times go in port order
+            for (int k = 1; k < b.n; k++) begin
+                if (b.ev[k].t < b.ev[k-1].t) b.ev[k].t = b.ev[k-1].t;
+                if (b.ev[k].t == b.ev[k-1].t && b.ev[k].port <= b.ev[k-1].port) b.ev[k].t = b.ev[k].t + 1;
+                if (b.ev[k].t > lane_t) lane_t = b.ev[k].t;
+            end
+        end
+        if ($urandom_range(0, 3) != 0) begin
+            b.wm = 1;
+            b.wm_t = lane_time(70, spread);
+        end
+        return b;
+    endfunction
+
     task automatic random_traffic(input int cycles, input int load_pct, input int spread);
         for (int c = 0; c < cycles; c++) begin
-            batch_t b;
-            int ports[$];
-            b = empty_batch();
-            if ($urandom_range(0, 99) < load_pct) begin
-                b.n = $urandom_range(1, 5);
-                ports = '{0, 1, 2, 3};
-                ports.shuffle();
-                for (int k = 0; k < b.n; k++) begin
-                    bit [TW-1:0] t;
-                    t = lane_time(70, (k == 0) ? spread : spread / 4);
-                    b.ev[k] = random_event(t, (k < 4) ? ports[k] : 0);
-                end
-                // equal times go in port order
-                for (int k = 1; k < b.n; k++) begin
-                    if (b.ev[k].t < b.ev[k-1].t) b.ev[k].t = b.ev[k-1].t;
-                    if (b.ev[k].t == b.ev[k-1].t && b.ev[k].port <= b.ev[k-1].port) b.ev[k].t = b.ev[k].t + 1;
-                    if (b.ev[k].t > lane_t) lane_t = b.ev[k].t;
-                end
-            end
-            if ($urandom_range(0, 3) != 0) begin
-                b.wm = 1;
-                b.wm_t = lane_time(70, spread);
-            end
-            send(b);
+            send(random_batch(load_pct, spread));
             if (stim_q.size() > 64) @(posedge clk);
         end
     endtask
@@ -561,6 +565,141 @@
                 $display("INFO random round %0d: %0d firings so far, cycle %0d, checks %0d", r, m_fires,
                          cycle, checks);
         end
+    endtask
+
+    // Applies in the middle of traffic. Each segment writes new stage values and applies them with a key a little
+    // ahead of the lane. While that apply waits for its key, other values are
+    // written, and a second apply follows in the batch right after the first
+    // event at or after the key. The batch that adopts the first apply then has
+    // the adoption and the delayed second apply at the end of its chain cycle.
+    // The last stage seldom matches and the windows of the others jump back,
+    // so that a sequencer keeps entering stages for the whole segment
+    task automatic cycling_cfg(input int q);
+        write_seq(q, 3'd7, 1'($urandom), $urandom_range(60, 400), 16'($urandom_range(1, 12)));
+        for (int k = 0; k < NS; k++) begin
+            stage_t s;
+            s = stg($urandom_range(0, 5), 4'($urandom_range(1, 15)), 16'($urandom) | 16'($urandom),
+                    $urandom_range(0, 4), (k == 0) ? 0 : $urandom_range(0, 2), $urandom_range(2, 30),
+                    (k == 0) ? 0 : $urandom_range(0, k - 1));
+            if (k == NS - 1) s.mask = 16'h0001;
+            write_stage(q, k, s);
+        end
+    endtask
+
+    // A new threshold for every stage, always another than the shadow's, and
+    // new times and modes for two stages
+    task automatic rewrite_values();
+        for (int q = 0; q < Q; q++) begin
+            for (int k = 0; k < NS; k++) begin
+                shadow[q].st[k].thr = 16'(eff(shadow[q].st[k].thr) % 4 + 1);
+                reg_write(seq_base(q) + 12'h44 + 12'(k) * 12'h10, {16'd0, shadow[q].st[k].thr});
+            end
+            for (int n = 0; n < 2; n++) begin
+                int k;
+                bit [11:0] a;
+                k = $urandom_range(1, NS - 1);
+                a = seq_base(q) + 12'h40 + 12'(k) * 12'h10;
+                shadow[q].st[k].tval = 32'($urandom_range(2, 30));
+                shadow[q].st[k].mode = 2'($urandom_range(0, 2));
+                reg_write(a + 8, shadow[q].st[k].tval);
+                reg_write(a + 12, {25'd0, shadow[q].st[k].jump, 2'd0, shadow[q].st[k].mode});
+            end
+        end
+    endtask
+
+    // No apply left in the stimulus or in the sequencers' two-cycle delay
+    task automatic wait_applied();
+        bit waiting;
+        forever begin
+            waiting = cycle < last_apply_cycle + 4;
+            foreach (stim_q[i]) if (stim_q[i].apply) waiting = 1;
+            if (!waiting) break;
+            @(posedge clk);
+        end
+    endtask
+
+    function automatic bit reaches_key(input batch_t b, input bit [63:0] key);
+        for (int k = 0; k < b.n; k++) if (!b.ev[k].wm && b.ev[k].t[79:16] >= key) return 1;
+        return 0;
+    endfunction
+
+    // Events at or after the key that match no stage
+    function automatic void blank_from_key(inout batch_t b, input bit [63:0] key);
+        for (int k = 0; k < b.n; k++) begin
+            if (b.ev[k].t[79:16] >= key) b.ev[k] = blank_event(b.ev[k].t, b.ev[k].port);
+        end
+    endfunction
+
+    int unsigned second_applies = 0;
+
+    task automatic apply_segment(input int batches, input int load_pct, input int spread);
+        batch_t b;
+        bit [63:0] key;
+        bit written;
+        bit crossed;
+        wait_applied();
+        rewrite_values();
+        b = empty_batch();
+        b.apply = 1;
+        key = core_at(cycle + stim_q.size() + 1)[79:16] + 64'($urandom_range(180, 330));
+        b.key = key;
+        send(b);
+        written = 0;
+        crossed = 0;
+        fork
+            begin
+                wait_applied();
+                rewrite_values();
+                written = 1;
+            end
+            begin
+                for (int c = 0; c < batches; c++) begin
+                    b = random_batch(load_pct, spread);
+                    if (!crossed && reaches_key(b, key)) begin
+                        crossed = 1;
+                        // half of the time an entry in this batch can only
+                        // come before the key
+                        if ($urandom_range(0, 1)) blank_from_key(b, key);
+                        while (!written) @(posedge clk);
+                        send(b);
+                        b = random_batch(load_pct, spread);
+                        b.apply = 1;
+                        b.key = key + 64'($urandom_range(0, 200));
+                        second_applies++;
+                    end
+                    send(b);
+                    if (stim_q.size() > 64) @(posedge clk);
+                end
+            end
+        join
+        while (!written) @(posedge clk);
+    endtask
+
+    task automatic phase_random_apply(input int rounds, input int segments);
+        for (int r = 0; r < rounds; r++) begin
+            for (int q = 0; q < Q; q++) cycling_cfg(q);
+            apply_now();
+            arm(4'b1111);
+            for (int seg = 0; seg < segments; seg++) begin
+                bit [3:0] rearm;
+                rearm = '0;
+                for (int q = 0; q < Q; q++) rearm[q] = !m_armed[q];
+                if (rearm != 0) begin
+                    drain(0);
+                    wait_outputs();
+                    for (int q = 0; q < Q; q++) while (rearm[q] && cycle < m_busy_until[q]) @(posedge clk);
+                    arm(rearm);
+                end
+                apply_segment(250, (seg % 2) ? 100 : 70, (r % 2) ? 40 : 4);
+            end
+            drain(0);
+            idle(20);
+            wait_outputs();
+            check_state($sformatf("random apply round %0d", r));
+            disarm(4'b1111);
+        end
+        $display("INFO random applies done at cycle %0d, checks %0d, second applies %0d", cycle, checks,
+                 second_applies);
     endtask
 
     // Four sequencers deciding in one cycle on different slots of one batch
@@ -625,6 +764,8 @@
         check_counters();
         phase_random(24);
         check_counters();
+        phase_random_apply(8, 8);
+        check_counters();
         reg_write(12'h114, 0);
         m_lat_max = 0;
         do_reset(3);
@@ -633,6 +774,10 @@
         $display("RESULT checks %0d, mismatches %0d, notices %0d", checks, errors, notices_seen);
         $display("INFO stored slot numbers checked in %0d sequencer cycles", slot_checks);
         if (slot_checks == 0) $fatal(1, "TEST FAILED: stored slot numbers never checked");
+        $display("INFO entries then hits %0d, entries with hits %0d, entries at an adoption %0d, at an apply %0d",
+                 entry_then_hits, entry_with_hits, entry_at_adopt, entry_at_apply);
+        if (entry_then_hits == 0 || entry_with_hits == 0 || entry_at_adopt == 0 || entry_at_apply == 0)
+            $fatal(1, "TEST FAILED: an entry case of the count stage was never reached");
         if (errors != 0) $fatal(1, "TEST FAILED with %0d mismatches", errors);
         if (checks < MIN_CHECKS) $fatal(1, "TEST FAILED: only %0d checks ran, minimum %0d", checks, MIN_CHECKS);
         $display("TEST PASSED");
