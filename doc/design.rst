@@ -1087,6 +1087,38 @@ reaches the applied copy of that apply. ARM and DISARM are delayed by two
 cycles and so still apply to the events presented in the cycle in which the
 command is written and later.
 
+The chain stage decides every firing in its own cycle, and the choice of a
+stage's new remaining count waits for the next cycle. At the end of the chain
+cycle the sequencer registers whether the run entered a stage, together with a
+one-hot select of the entered stage and the view of its entry slot (16 bits).
+In every cycle it also copies the threshold (0 taken as 1), the time and the
+mode of all eight stages of both views into registers. In the next cycle the
+remaining count is the selected threshold copy after an entry and the base
+register otherwise, and the base register takes that count less the hits of
+the batch before. The reach compare therefore sees the same count as when the
+base register took the entry threshold in the entry cycle, and every stage is
+reached at the same slot. The select reads the copies rather than the views,
+because an adoption or a delayed apply at the end of the entry cycle can change
+either view before the select.
+
+The window or timer limit of a stage entered at a slot is read only in the
+next cycle (``REF_PREV``), so its limit and mode are selected from the same
+copies, and the reference time register is loaded in every cycle. The firing
+values are likewise read only in the cycle after a firing and are loaded
+without an enable. The threshold, limit and mode selects therefore no longer
+follow the outcome in the chain stage, whose latest paths ran from the slot
+valid flags through the outcome into the base and limit registers. The copies
+take 800 flops per sequencer.
+
+``make synth-unit UNIT=isl_trigger_seq`` (slow corner, with the unit port
+delays of Islander-TSN Verification, section 3.4) gives 177,852 cells and
+21,818 flops. The estimate meets 2,560 ps with 56 ps to spare. The path
+report, with longer wires and less repair, misses by 40 ps at the window
+limit register, on the add of the reference time and the selected limit, and
+by 31 ps at the reference time register. Before the change the estimate met
+with 114 ps to spare and the path report missed by 309 ps at the limit
+register, from the slot valid flags through the outcome.
+
 8.3 Prefetch hints and the row table
 ------------------------------------
 

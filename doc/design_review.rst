@@ -402,13 +402,13 @@ later and the staging macros' inputs behind a register.
    * - TM-01
      - With the count update a cycle later, the remaining count subtracted the hits of the batch after the entry twice and the hits of the entry batch never, so a stage fired one match early or one late
      - serious
-     - The register keeps today's lag: the remaining count is the registered entry threshold or the base, and the base register takes it less the last batch's hits in every cycle
-     - Change not built in this round. ``unit/trigger_seq`` has the stage thresholds of its random runs
+     - The register keeps the earlier lag: the remaining count is the registered entry threshold or the base, and the base register takes it less the last batch's hits in every cycle
+     - ``unit/trigger_seq``, whose random runs count an entry followed by hits of the next batch in the same stage and hits after the entry in the entry batch, and fail if either is never reached. The first form, applied to a copy of the design, fails this test
    * - TM-02
      - A threshold selected a cycle after the entry by the registered stage and view reads a configuration that an adoption or a delayed apply changed at the end of the entry cycle
      - serious
-     - The clamped thresholds of both views are copied into registers in every cycle, and the select reads the copies
-     - Change not built in this round
+     - The clamped thresholds of both views are copied into registers in every cycle, and the select reads the copies. The window limit and mode of a stage entered at a slot are selected from copies in the same way
+     - ``unit/trigger_seq``, whose random runs apply new stage values during traffic and count a slot entry before the key in the batch that adopts an apply and a slot entry at or after the key in the cycle of a second delayed apply, both with other values of the entered stage, and fail if either is never reached. Selects from the views instead of the copies, applied to a copy of the design, fail this test
    * - TM-03
      - The V1 timeout compare from the lane batch port was the next miss of ``isl_frer`` alone, and halving the chain does not touch it
      - moderate
