@@ -657,9 +657,9 @@
                     b = random_batch(load_pct, spread);
                     if (!crossed && reaches_key(b, key)) begin
                         crossed = 1;
-                        // half of the time an entry in this batch can only
-                        // come before the key
-                        if ($urandom_range(0, 1)) blank_from_key(b, key);
+                        // three times in four an entry in this batch can
+                        // only come before the key
+                        if ($urandom_range(0, 3) != 0) blank_from_key(b, key);
                         while (!written) @(posedge clk);
                         send(b);
                         b = random_batch(load_pct, spread);
@@ -764,7 +764,7 @@
         check_counters();
         phase_random(24);
         check_counters();
-        phase_random_apply(8, 8);
+        phase_random_apply(10, 8);
         check_counters();
         reg_write(12'h114, 0);
         m_lat_max = 0;
