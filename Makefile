@@ -9,6 +9,7 @@ RTL_F     := rtl/$(TOP).f
 MODELS_F  := dv/models/models.f
 SEEDS     ?= 1
 MUTANT_JOBS ?= $(shell nproc)
+EQUIV_JOBS  ?= 2
 JOBS      ?= $(shell nproc)
 SEED_LIST ?=
 
@@ -33,23 +34,22 @@ TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(INTEG_TESTS) $(TOP_TESTS)
 # -----------------------------------------------------------------------------
 # Checks of every landing
 # -----------------------------------------------------------------------------
-# The longest checks start first. Those that run jobs of their own get a
-# share of the cores, and the tests fill the rest.
+# The longest checks start first. Every check, and every job that coverage,
+# formal and the mutants start of their own, takes its slot from one job
+# server of CI_JOBS slots (dv/scripts/run_checks.sh), so cores freed by the
+# short checks go to the coverage runs and proofs that are still waiting.
+# test-top-verilator runs on the coverage build of tb_top and comes last, so
+# that it does not hold a slot while that build runs.
 CI_JOBS        ?= $(JOBS)
-CI_SHARE       := $(if $(filter 1 2,$(JOBS)),$(JOBS),3)
-CI_COV_JOBS    ?= $(CI_SHARE)
-CI_FORMAL_JOBS ?= $(CI_SHARE)
-CI_MUTANT_JOBS ?= $(CI_SHARE)
 CI_LONG        := coverage formal mutants mutants-equiv test-integ-smoke test-anl-sid lint
 CI_TOP_LEVEL    = $(filter-out test-top-verilator,$(TOP_TESTS)) $(TRIG_TESTS) $(ANL_TESTS) $(INTEG_TESTS)
-CI_CHECKS       = $(CI_LONG) $(filter-out $(CI_LONG),$(CI_TOP_LEVEL) test-top-verilator \
-                  $(addprefix test-unit-,$(UNIT_TESTS)) elab)
+CI_CHECKS       = $(CI_LONG) $(filter-out $(CI_LONG),$(CI_TOP_LEVEL) \
+                  $(addprefix test-unit-,$(UNIT_TESTS)) elab) test-top-verilator
 
 # The register headers are written before the checks start, because
 # every top-level check needs them and parallel makes would each write them.
 ci: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
-	@COV_JOBS=$(CI_COV_JOBS) FORMAL_JOBS=$(CI_FORMAL_JOBS) MUTANT_JOBS=$(CI_MUTANT_JOBS) \
-	    dv/scripts/run_checks.sh $(CI_JOBS) $(CI_CHECKS)
+	@dv/scripts/run_checks.sh $(CI_JOBS) $(CI_CHECKS)
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -110,7 +110,7 @@ mutants-all:
 
 # Rows proved equal to the original by the equivalence checker (equiv.csv)
 mutants-equiv:
-	python3 dv/mutants/mutants.py equiv --jobs 2
+	python3 dv/mutants/mutants.py equiv --jobs $(EQUIV_JOBS)
 
 # -----------------------------------------------------------------------------
 # Elaboration check, synthesis and layout

@@ -199,12 +199,18 @@ simulator exits 0 and the log holds ``TEST PASSED``, which the testbench prints
 only with no mismatch and more checks than the test's minimum.
 
 ``make ci`` runs lint, the elaboration check, every test target, the mutants,
-their equivalence runs, the proofs and coverage, the longest first and as many
-at a time as the machine has cores. Coverage, the proofs and the mutants run
-up to three jobs each. The summary gives each check's result, wall time and
-processor time (user and system time of the check and every process it
-started), and the totals. The simulator runs one thread per test, because the
-checks side by side already fill the cores.
+their equivalence runs, the proofs and coverage, the longest first. The checks
+are the targets of one make with as many job slots as the machine has cores
+(``CI_JOBS``), and the coverage builds and runs, the compiler jobs of each
+coverage build, the proofs and the mutant runs take their slots from that
+make's job server as well. A core freed by a short check therefore goes to
+whatever coverage run or proof is waiting, and no check holds a fixed share.
+``test-top-verilator`` starts last, because it runs on the coverage build of
+``tb_top`` and would otherwise hold a slot while that build runs. The summary
+gives each check's result, wall time and processor time (user and system time
+of the check and every process it started), and the totals. The simulator
+runs one thread per test, because the checks side by side already fill the
+cores.
 
 The following table lists the tests.
 
@@ -1022,7 +1028,8 @@ Line, branch and cover point coverage is measured under Verilator
 testbenches and a set of unit testbenches are built with line and user
 coverage and with assertions on, so the bound checkers of ``dv/checkers`` stay
 active. Each runs the tests and seeds of its simulator targets, up to
-``COV_JOBS`` at a time, and a run counts only when it prints ``TEST PASSED``.
+``COV_JOBS`` at a time alone and in the shared slots of ``make ci``, and a run
+counts only when it prints ``TEST PASSED``.
 The random start state of the simulator targets is not applied, because
 Verilator randomizes the testbench's variables with the design's.
 ``verilator_coverage`` merges the data, and ``dv/cover/cover_report.py``

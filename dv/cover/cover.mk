@@ -7,11 +7,18 @@ COV_JOBS      ?= 4
 COV_VL_JOBS   ?= 2
 COV_THRESHOLD := 90
 
+# Under a job server (make ci, or make -j) the runs and the compilers of the
+# builds take their slots from it. Alone, COV_JOBS runs and COV_VL_JOBS
+# compilers of each build run at a time.
+cov_server       = $(findstring jobserver-auth,$(MAKEFLAGS))
+COV_RUN_PARALLEL = $(if $(cov_server),,-j $(COV_JOBS))
+COV_VL_PARALLEL  = --verilate-jobs $(COV_VL_JOBS) $(if $(cov_server),,-j $(COV_VL_JOBS) -MAKEFLAGS "-j $(COV_VL_JOBS)")
+
 # Options shared by every coverage build. Functions stay calls and the
 # generated code is split, as for the top-level Verilator run (top.mk).
 COV_VL_FLAGS  := --binary --timing --assert --coverage-line --coverage-user +1364-2005ext+v \
                  -fno-inline-funcs -Wno-IMPURE --output-split-cfuncs 1000 -Wno-fatal -Wno-lint \
-                 -Wno-style --timescale 1ns/1ps -Irtl/include -j $(COV_VL_JOBS)
+                 -Wno-style --timescale 1ns/1ps -Irtl/include
 
 # Verilator 5.052 miscompiles two units at its default optimization, and both
 # pass at -O0 and in the simulator. The event lane then releases trigger-input
@@ -25,9 +32,10 @@ COV_VL_UNIT_FLAGS_event_merger := -fno-inline
 COV_VL_FILES  := -f dv/cover/cover.f dv/cover/exclusions.vlt
 
 # Verilator's run-time objects are compiled once and copied into later builds.
-# Options given to its make replace the job count, so that is given again.
-COV_VERILATOR = OBJCACHE_DIR=$(abspath $(COV_DIR))/objcache verilator \
-                -MAKEFLAGS "-j $(COV_VL_JOBS)" -MAKEFLAGS OBJCACHE=$(abspath dv/scripts/objcache.sh)
+# Options given to its make replace the job count, so COV_VL_PARALLEL gives
+# it again where no job server runs.
+COV_VERILATOR = OBJCACHE_DIR=$(abspath $(COV_DIR))/objcache verilator $(COV_VL_PARALLEL) \
+                -MAKEFLAGS OBJCACHE=$(abspath dv/scripts/objcache.sh) $(COV_VL_OPT)
 
 # -----------------------------------------------------------------------------
 # Testbenches
@@ -86,7 +94,7 @@ COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),c
 # start at once.
 coverage: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
 	@rm -rf $(COV_DIR)/data && mkdir -p $(COV_DIR)/data
-	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs; runs=$$?; \
+	@$(MAKE) --no-print-directory -k $(COV_RUN_PARALLEL) cov-runs; runs=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
 	python3 dv/cover/cover_report.py $(COV_DIR)/merged.dat --points dv/cover/points.txt \
 	    --report $(COV_DIR)/report.txt --threshold $(COV_THRESHOLD); report=$$?; \

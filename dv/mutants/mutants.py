@@ -31,8 +31,47 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
+
+class JobSlots:
+    """Slots of the job server of the make that started this script.
+
+    Every run holds one slot. The first comes with the script itself, and
+    each further one is a token read from make's job server. Without a job
+    server (the script started alone) the pool's worker count is the limit.
+    """
+
+    def __init__(self):
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.server = os.open(match.group(1), os.O_RDWR) if match else None
+        self.own_free = True
+        self.lock = threading.Lock()
+
+    def take(self):
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        if self.server is None:
+            return None
+        return os.read(self.server, 1)
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.server, token)
+
+    def run(self, function, *args):
+        token = self.take()
+        try:
+            return function(*args)
+        finally:
+            self.give(token)
+
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
@@ -747,7 +786,8 @@ def command_equiv(args):
     work_root = os.path.join(ROOT, "build", "mutants", "equiv")
     os.makedirs(work_root, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda spec: timed(equiv_row, rows[spec["id"]], spec, work_root), specs))
+        slots = JobSlots()
+        results = list(pool.map(lambda spec: slots.run(timed, equiv_row, rows[spec["id"]], spec, work_root), specs))
     proved = 0
     for (row, verdict), seconds in results:
         print("mutant %3s %-12s %s:%s %s (%d s)" % (row["id"], verdict, row["file"], row["line"], row["operator"], seconds))
@@ -765,7 +805,8 @@ def command_run(args):
     work_root = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work_root, exist_ok=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: timed(run_row, row, work_root), selected))
+        slots = JobSlots()
+        results = list(pool.map(lambda row: slots.run(timed, run_row, row, work_root), selected))
     killed = survived = other = 0
     for (row, verdict, _), seconds in results:
         print(

@@ -43,7 +43,28 @@ run_one() {
 export -f run_one
 export results
 
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+# One job server for every check
+# The targets are the prerequisites of one make, so the checks that run jobs
+# of their own (coverage, formal, mutants) take their slots from the same
+# pool as the tests, and a core freed by a short check goes to whatever
+# waits. Inside a make that already runs a job server, as for the proofs of
+# make formal within make ci, this make joins that server instead.
+checks="$results/checks.mk"
+{
+    echo "SHELL := /bin/bash"
+    printf '.PHONY: all'; printf ' check-%s' "$@"; echo
+    printf 'all:'; printf ' check-%s' "$@"; echo
+    for target in "$@"; do
+        printf 'check-%s:\n\t+@run_one %s\n' "$target" "$target"
+    done
+} >"$checks"
+if [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]]; then
+    pool="the caller's job server"
+    make --no-print-directory -f "$checks" all
+else
+    pool="$jobs at a time"
+    make --no-print-directory -j "$jobs" -f "$checks" all
+fi
 run_wall=$(( $(date +%s) - run_start ))
 
 # Summary
@@ -72,7 +93,7 @@ for target in "$@"; do
         tail -n 25 "$results/$target.log" | sed 's/^/    /'
     fi
 done
-printf '%-6s %-36s %8s %8s\n' "" "total ($jobs at a time)" "$(minutes "$run_wall")" "$(minutes "$cpu_total")"
+printf '%-6s %-36s %8s %8s\n' "" "total ($pool)" "$(minutes "$run_wall")" "$(minutes "$cpu_total")"
 echo "known issues: $known_failed listed targets failed (dv/known_issues.txt)"
 echo "checks: $passed passed, $failed failed"
 rm -rf "$results"
