@@ -838,13 +838,19 @@ module tb_top;
     int unsigned value;
     real limit = $realtime + timeout_ns * 1.0e6;
     int unsigned want = 0;
+    real locked_ns[PORTS] = '{PORTS{0.0}};
     for (int p = 0; p < PORTS; p++)
       if (port_enable[p]) want |= 1 << (`SW_ISL_STATUS_PORT_LOCKED_SHIFT + p);
     do begin
       repeat (100) @(posedge core_clk);
       reg_read(`SW_ISL_STATUS, value);
+      for (int p = 0; p < PORTS; p++)
+        if (locked_ns[p] == 0.0 && value[`SW_ISL_STATUS_PORT_LOCKED_SHIFT+p])
+          locked_ns[p] = ($realtime - core_release_fs) / 1.0e6;
     end while ((value & want) != want && $realtime < limit);
     check((value & want) == want, $sformatf("ports not locked, STATUS %h", value));
+    $display("INFO ports locked at %0.0f %0.0f %0.0f %0.0f ns after the core reset", locked_ns[0],
+             locked_ns[1], locked_ns[2], locked_ns[3]);
 
     // The receive side learns of the lock through a crossing a little later
     repeat (400) @(posedge core_clk);
