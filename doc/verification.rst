@@ -1339,9 +1339,11 @@ off and the generated code split into smaller functions the build takes about
 two minutes on two cores, and ``make test`` runs smoke, bufends, timer,
 closetable and config under it. These runs use the coverage build of
 ``tb_top`` (2.6), with assertions and cover points compiled in, so that
-``make ci`` compiles the testbench under Verilator once. That build took 14
-minutes of processor time, of which Verilator itself took 75 s and the C++
-compiler the rest. When ``test-top-verilator`` and ``make coverage`` ask for
+``make ci`` compiles the testbench under Verilator once. With the generated
+code compiled at -O1 that build took about 9 minutes of processor time, of
+which Verilator itself took about 65 s and the C++ compiler the rest. At
+Verilator's default of -Os it took 11 minutes, and the runs were no faster.
+When ``test-top-verilator`` and ``make coverage`` ask for
 the build at the same time, the second waits for the first one's build and
 uses it.
 

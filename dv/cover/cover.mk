@@ -31,6 +31,12 @@ COV_VL_UNIT_FLAGS_event_merger := -fno-inline
 # Cover points and exclusions, read after the testbench's own files
 COV_VL_FILES  := -f dv/cover/cover.f dv/cover/exclusions.vlt
 
+# The generated code is compiled at -O1 in place of Verilator's -Os. The build
+# of tb_top then took 9 minutes of processor time in place of 11, and its runs
+# were no slower. At -O0 the build took 6 minutes but a run took 4.6 times as
+# long.
+COV_VL_OPT    ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+
 # Verilator's run-time objects are compiled once and copied into later builds.
 # Options given to its make replace the job count, so COV_VL_PARALLEL gives
 # it again where no job server runs.
