@@ -34,14 +34,19 @@ TEST_TARGETS = $(addprefix test-unit-,$(UNIT_TESTS)) $(INTEG_TESTS) $(TOP_TESTS)
 # -----------------------------------------------------------------------------
 # Checks of every landing
 # -----------------------------------------------------------------------------
-# The longest checks start first. Every check, and every job that coverage,
+# The longest checks start first, the tests among them by their simulated
+# time (200 us or more). Every check, and every job that coverage,
 # formal and the mutants start of their own, takes its slot from one job
 # server of CI_JOBS slots (dv/scripts/run_checks.sh), so cores freed by the
 # short checks go to the coverage runs and proofs that are still waiting.
 # test-top-verilator runs on the coverage build of tb_top and comes last, so
 # that it does not hold a slot while that build runs.
 CI_JOBS        ?= $(JOBS)
-CI_LONG        := coverage formal mutants mutants-equiv test-integ-smoke test-anl-sid lint
+CI_LONG        := coverage formal mutants mutants-equiv test-integ-smoke test-anl-sid lint \
+                  test-top-random test-top-modes test-anl-roles test-anl-roles-early \
+                  test-top-gate-change test-anl-reset-core test-trig-edge-increment \
+                  test-top-gate-late-base test-top-dropend test-trig-stop test-top-gate-step \
+                  test-top-gate test-top-gate-late-accept test-anl-corr
 CI_TOP_LEVEL    = $(filter-out test-top-verilator,$(TOP_TESTS)) $(TRIG_TESTS) $(ANL_TESTS) $(INTEG_TESTS)
 CI_CHECKS       = $(CI_LONG) $(filter-out $(CI_LONG),$(CI_TOP_LEVEL) \
                   $(addprefix test-unit-,$(UNIT_TESTS)) elab) test-top-verilator

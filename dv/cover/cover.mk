@@ -92,6 +92,14 @@ COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),c
                    $(foreach u,$(COV_UNITS),$(foreach s,$(shell cat dv/unit/$(u)/seeds 2>/dev/null || echo 1), \
                    cov-run-unit-$(u)-$(s)))
 
+# Runs of 200 us of simulated time or more, from all three testbenches, start
+# ahead of the others, so that none of them is left running alone at the end.
+COV_LONG_RUNS   := cov-run-top-modes-26 cov-run-anl-roles-63 cov-run-top-gate_change-26 \
+                   cov-run-anl-reset_core-57 cov-run-trig-edge_increment-45 cov-run-top-dropend-27 \
+                   cov-run-trig-stop-38 cov-run-top-gate_step-27 cov-run-top-gate-25 \
+                   cov-run-top-gate_late_accept-28 cov-run-anl-corr-54 cov-run-top-random-21
+COV_RUN_ORDER   := $(filter $(COV_RUN_TARGETS),$(COV_LONG_RUNS)) $(filter-out $(COV_LONG_RUNS),$(COV_RUN_TARGETS))
+
 .PHONY: coverage cov-runs $(addprefix cov-build-,$(COV_TOP_BENCHES))
 
 # Every run is tried and the data of the passing ones is judged, so the
@@ -109,7 +117,7 @@ coverage: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
 
 # The three top-level builds are the longest, so they are started ahead of
 # the unit builds.
-cov-runs: $(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_TOP_BENCHES))) $(COV_RUN_TARGETS)
+cov-runs: $(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_TOP_BENCHES))) $(COV_RUN_ORDER)
 
 # -----------------------------------------------------------------------------
 # Builds
