@@ -18,8 +18,9 @@ FORMAL_ORDER := $(filter $(FORMAL_TARGETS),$(FORMAL_LONG)) $(filter-out $(FORMAL
 
 .PHONY: formal $(FORMAL_TARGETS)
 
+# Under make ci the proofs take their slots from its job server
 formal:
-	@dv/scripts/run_checks.sh $(FORMAL_JOBS) $(FORMAL_ORDER)
+	+@dv/scripts/run_checks.sh $(FORMAL_JOBS) $(FORMAL_ORDER)
 
 # A proof passes only when sby reports PASS; FAIL, UNKNOWN, ERROR and a
 # missing tool all fail the target.
