@@ -12,8 +12,9 @@ FORMAL_TARGETS := $(foreach f,$(FORMAL_SBY),formal-$(notdir $(patsubst %/,%,$(di
 
 # The longest proofs start first
 FORMAL_LONG  := formal-trigger_seq-chain_fire formal-trigger_seq-chain_reach \
-                formal-async_fifo-fifo_order formal-capture_packer-packer_count formal-capture_packer-packer_reach \
-                formal-event_lane-lane_due formal-event_lane-lane_order
+                formal-async_fifo-fifo_order formal-capture_packer-packer_count \
+                formal-capture_packer-packer_reach formal-event_lane-lane_due \
+                formal-event_lane-lane_order
 FORMAL_ORDER := $(filter $(FORMAL_TARGETS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_TARGETS))
 
 .PHONY: formal $(FORMAL_TARGETS)
