@@ -7,11 +7,18 @@ COV_JOBS      ?= 4
 COV_VL_JOBS   ?= 2
 COV_THRESHOLD := 90
 
+# Under a job server (make ci, or make -j) the runs and the compilers of the
+# builds take their slots from it. Alone, COV_JOBS runs and COV_VL_JOBS
+# compilers of each build run at a time.
+cov_server       = $(findstring jobserver-auth,$(MAKEFLAGS))
+COV_RUN_PARALLEL = $(if $(cov_server),,-j $(COV_JOBS))
+COV_VL_PARALLEL  = --verilate-jobs $(COV_VL_JOBS) $(if $(cov_server),,-j $(COV_VL_JOBS) -MAKEFLAGS "-j $(COV_VL_JOBS)")
+
 # Options shared by every coverage build. Functions stay calls and the
 # generated code is split, as for the top-level Verilator run (top.mk).
 COV_VL_FLAGS  := --binary --timing --assert --coverage-line --coverage-user +1364-2005ext+v \
                  -fno-inline-funcs -Wno-IMPURE --output-split-cfuncs 1000 -Wno-fatal -Wno-lint \
-                 -Wno-style --timescale 1ns/1ps -Irtl/include -j $(COV_VL_JOBS)
+                 -Wno-style --timescale 1ns/1ps -Irtl/include
 
 # Verilator 5.052 miscompiles two units at its default optimization, and both
 # pass at -O0 and in the simulator. The event lane then releases trigger-input
@@ -24,10 +31,17 @@ COV_VL_UNIT_FLAGS_event_merger := -fno-inline
 # Cover points and exclusions, read after the testbench's own files
 COV_VL_FILES  := -f dv/cover/cover.f dv/cover/exclusions.vlt
 
+# The generated code is compiled at -O1 in place of Verilator's -Os. The build
+# of tb_top then took 9 minutes of processor time in place of 11, and its runs
+# were no slower. At -O0 the build took 6 minutes but a run took 4.6 times as
+# long.
+COV_VL_OPT    ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+
 # Verilator's run-time objects are compiled once and copied into later builds.
-# Options given to its make replace the job count, so that is given again.
-COV_VERILATOR = OBJCACHE_DIR=$(abspath $(COV_DIR))/objcache verilator \
-                -MAKEFLAGS "-j $(COV_VL_JOBS)" -MAKEFLAGS OBJCACHE=$(abspath dv/scripts/objcache.sh)
+# Options given to its make replace the job count, so COV_VL_PARALLEL gives
+# it again where no job server runs.
+COV_VERILATOR = OBJCACHE_DIR=$(abspath $(COV_DIR))/objcache verilator $(COV_VL_PARALLEL) \
+                -MAKEFLAGS OBJCACHE=$(abspath dv/scripts/objcache.sh) $(COV_VL_OPT)
 
 # -----------------------------------------------------------------------------
 # Testbenches
@@ -78,6 +92,14 @@ COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),c
                    $(foreach u,$(COV_UNITS),$(foreach s,$(shell cat dv/unit/$(u)/seeds 2>/dev/null || echo 1), \
                    cov-run-unit-$(u)-$(s)))
 
+# Runs of 200 us of simulated time or more, from all three testbenches, start
+# ahead of the others, so that none of them is left running alone at the end.
+COV_LONG_RUNS   := cov-run-top-modes-26 cov-run-anl-roles-63 cov-run-top-gate_change-26 \
+                   cov-run-anl-reset_core-57 cov-run-trig-edge_increment-45 cov-run-top-dropend-27 \
+                   cov-run-trig-stop-38 cov-run-top-gate_step-27 cov-run-top-gate-25 \
+                   cov-run-top-gate_late_accept-28 cov-run-anl-corr-54 cov-run-top-random-21
+COV_RUN_ORDER   := $(filter $(COV_RUN_TARGETS),$(COV_LONG_RUNS)) $(filter-out $(COV_LONG_RUNS),$(COV_RUN_TARGETS))
+
 .PHONY: coverage cov-runs $(addprefix cov-build-,$(COV_TOP_BENCHES))
 
 # Every run is tried and the data of the passing ones is judged, so the
@@ -86,7 +108,7 @@ COV_RUN_TARGETS := $(foreach b,$(COV_TOP_BENCHES),$(foreach r,$(COV_RUNS_$(b)),c
 # start at once.
 coverage: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
 	@rm -rf $(COV_DIR)/data && mkdir -p $(COV_DIR)/data
-	@$(MAKE) --no-print-directory -k -j $(COV_JOBS) cov-runs; runs=$$?; \
+	@$(MAKE) --no-print-directory -k $(COV_RUN_PARALLEL) cov-runs; runs=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
 	python3 dv/cover/cover_report.py $(COV_DIR)/merged.dat --points dv/cover/points.txt \
 	    --report $(COV_DIR)/report.txt --threshold $(COV_THRESHOLD); report=$$?; \
@@ -95,7 +117,7 @@ coverage: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
 
 # The three top-level builds are the longest, so they are started ahead of
 # the unit builds.
-cov-runs: $(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_TOP_BENCHES))) $(COV_RUN_TARGETS)
+cov-runs: $(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_TOP_BENCHES))) $(COV_RUN_ORDER)
 
 # -----------------------------------------------------------------------------
 # Builds

@@ -12,14 +12,16 @@ FORMAL_TARGETS := $(foreach f,$(FORMAL_SBY),formal-$(notdir $(patsubst %/,%,$(di
 
 # The longest proofs start first
 FORMAL_LONG  := formal-trigger_seq-chain_fire formal-trigger_seq-chain_reach \
-                formal-capture_packer-packer_count formal-capture_packer-packer_reach \
-                formal-event_lane-lane_due formal-event_lane-lane_order
+                formal-async_fifo-fifo_order formal-capture_packer-packer_count \
+                formal-capture_packer-packer_reach formal-event_lane-lane_due \
+                formal-event_lane-lane_order
 FORMAL_ORDER := $(filter $(FORMAL_TARGETS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_TARGETS))
 
 .PHONY: formal $(FORMAL_TARGETS)
 
+# Under make ci the proofs take their slots from its job server
 formal:
-	@dv/scripts/run_checks.sh $(FORMAL_JOBS) $(FORMAL_ORDER)
+	+@dv/scripts/run_checks.sh $(FORMAL_JOBS) $(FORMAL_ORDER)
 
 # A proof passes only when sby reports PASS; FAIL, UNKNOWN, ERROR and a
 # missing tool all fail the target.
