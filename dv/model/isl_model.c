@@ -180,6 +180,7 @@ typedef struct {
 typedef struct {
     int    valid;
     double key_ns;          /* on the design's time scale */
+    double latcomp_ns;
     int    preempt;
     int    snap;
     int    filter_en;
@@ -840,30 +841,10 @@ static void analyse_mpacket(exp_rec_t *rec, double first_ns)
 #define ADOPT_GUARD_BEFORE_NS 100.0
 #define ADOPT_GUARD_AFTER_NS  400.0
 
-/* Settings that the next apply makes active at key_ns, monotonic */
-void isl_model_port_config_at(int port, int preempt, int snap, int filter_en, int filter_mask,
-                              int sid_method, double key_ns)
-{
-    pending_cfg_t *c = &pending_cfg[port];
-    c->valid = 1;
-    c->key_ns = key_ns;
-    c->preempt = preempt;
-    c->snap = snap > 16344 ? 16344 : snap;
-    c->filter_en = filter_en;
-    c->filter_mask = filter_mask & 0xFF;
-    c->sid_method = sid_method & 3;
-}
-
-static void adopt_pending(int port, double first_ns)
+static void adopt_now(int port, double t)
 {
     pending_cfg_t *c = &pending_cfg[port];
     port_state_t *ps = &port_state[port];
-    double t = first_ns + calibration_ns;
-    if (!c->valid) return;
-    if (t > c->key_ns - ADOPT_GUARD_BEFORE_NS && t < c->key_ns + ADOPT_GUARD_AFTER_NS)
-        fail("port %d: mPacket at %.3f ns inside the guard of activation key %.3f ns", port, t,
-             c->key_ns);
-    if (t < c->key_ns) return;
 
     /* Adopting preemption handling off closes the open preemptable frame */
     if (ps->preempt && !c->preempt) ps->open = 0;
@@ -871,12 +852,51 @@ static void adopt_pending(int port, double first_ns)
     ps->snap = c->snap;
     ps->filter_en = c->filter_en;
     ps->filter_mask = c->filter_mask;
+    ps->latcomp_ns = c->latcomp_ns;
     parse_cfg[port].sid_method = c->sid_method;
     c->valid = 0;
     adoptions++;
     if (verbose)
-        printf("MODEL port %d adopts preempt %d snap %d filter %d/%02x method %d at %.3f ns\n",
-               port, ps->preempt, ps->snap, ps->filter_en, ps->filter_mask, c->sid_method, t);
+        printf("MODEL port %d adopts preempt %d snap %d filter %d/%02x method %d latcomp %.3f at %.3f ns\n",
+               port, ps->preempt, ps->snap, ps->filter_en, ps->filter_mask, c->sid_method,
+               ps->latcomp_ns, t);
+}
+
+/* Settings that the next apply makes active at key_ns, monotonic. An apply
+   that no mPacket adopted before the next one is adopted by that next apply. */
+void isl_model_port_config_at(int port, int preempt, int snap, int filter_en, int filter_mask,
+                              int sid_method, double key_ns)
+{
+    pending_cfg_t *c = &pending_cfg[port];
+    if (c->valid) adopt_now(port, key_ns);
+    c->valid = 1;
+    c->key_ns = key_ns;
+    c->latcomp_ns = port_state[port].latcomp_ns;
+    c->preempt = preempt;
+    c->snap = snap > 16344 ? 16344 : snap;
+    c->filter_en = filter_en;
+    c->filter_mask = filter_mask & 0xFF;
+    c->sid_method = sid_method & 3;
+}
+
+/* Latency compensation of the apply just announced, in fs */
+void isl_model_port_latcomp_at(int port, long long latcomp_fs)
+{
+    pending_cfg[port].latcomp_ns = (double)latcomp_fs / 1e6;
+}
+
+/* The key is compared with the time compensated by the pending apply's own
+   latency compensation */
+static void adopt_pending(int port, double wire_ns)
+{
+    pending_cfg_t *c = &pending_cfg[port];
+    double t = wire_ns - c->latcomp_ns + calibration_ns;
+    if (!c->valid) return;
+    if (t > c->key_ns - ADOPT_GUARD_BEFORE_NS && t < c->key_ns + ADOPT_GUARD_AFTER_NS)
+        fail("port %d: mPacket at %.3f ns inside the guard of activation key %.3f ns", port, t,
+             c->key_ns);
+    if (t < c->key_ns) return;
+    adopt_now(port, t);
 }
 
 /* Stream keys of a frame, and table entries, for the stimulus */
@@ -913,11 +933,13 @@ static void decode_mpacket(void)
     port_state_t *ps = &port_state[burst_port];
     const unsigned char *s = burst_octet;
     const unsigned char *c = burst_ctrl;
-    double first_ns = mono_of_fs(burst_first_fs + 8.0 * burst_slot_fs) - ps->latcomp_ns;
+    double wire_ns = mono_of_fs(burst_first_fs + 8.0 * burst_slot_fs);
+    double first_ns;
     exp_rec_t *rec;
 
     if (start_discarded(burst_port)) return;
-    adopt_pending(burst_port, first_ns);
+    adopt_pending(burst_port, wire_ns);
+    first_ns = wire_ns - ps->latcomp_ns;
     rec = new_record(burst_port, REC_FRAME, first_ns);
     int preamble_octets = 6;
     int data_len = 0;

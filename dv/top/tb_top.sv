@@ -1981,6 +1981,8 @@ module tb_top;
 
   `include "tb_top_modes.svh"
 
+  `include "tb_top_adopt.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -2025,6 +2027,7 @@ module tb_top;
       "fragwrap":     test_fragwrap();
       "hidden_start": test_hidden_start();
       "modes":        test_modes();
+      "adopt_pending": test_adopt_pending();
       "dropend":      test_dropend();
       "dropmix":      test_dropmix();
       "dropwire":     test_dropwire();
