@@ -419,3 +419,49 @@ later and the staging macros' inputs behind a register.
      - minor
      - Left in the RTL for this round. They feed only the compares of the batch ahead as successors, whose results nothing reads, and synthesis removes them. The design document says so
      - ``unit/frer_verdict_global`` (GLOBAL_TMO writes between batches)
+
+The following table lists the findings of the review of a change that lets
+an apply still pending when the next ``cfg_apply`` arrives be adopted in that
+cycle. The change was not built in this round. The next plan adopts a pending
+apply when its settling ends instead (AD-03), and each fix below is given for
+that plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 10 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AD-01
+     - After a core reset the reset word reaches a receiver that still holds a word whose key was never reached. Adopting the pending word first enables a port that software never saw enabled, and its line events are recorded with that word's LATCOMP. A replayed word after a receive-domain reset meets the resent word the same way
+     - moderate
+     - Only a word from a real apply makes the pending word adopted. The port word carries a bit that marks the reset apply, a replay and a resend, and on such a word the receiver replaces the pending word as it does today
+     - Change not built in this round. Not tested
+   * - AD-02
+     - After a receive-domain reset the replayed word is pending with the restart flag set. The newest word, applied during the reset with a key 1 ms ahead, replaces it and is adopted by the first mPacket whatever its key, so the receiver classifies with the new preemption handling while the tracker keeps the old one until the key. This fails today
+     - minor
+     - The restart ends at the adoption of the replayed word, also when that adoption is forced, so the newest word is judged by its key
+     - Change not built in this round. ``top/adopt-restart`` fails today and is listed as a known issue
+   * - AD-03
+     - An idle port whose last apply lowered LATCOMP stamps its line events with the old LATCOMP after settling ends, so they are released as late. With a second apply the plan adopts the first at the second pulse, and line events change LATCOMP without an mPacket. The plan closes only the case in which a second apply arrives
+     - moderate
+     - Every unit that still holds an apply pending adopts it when settling ends, on a notice from the register block that the crossing carries to the receivers. An apply then never meets a pending one, except the reset apply, and the sections on line events and port configuration of the interface specification say when a line event takes a new LATCOMP
+     - Change not built in this round. ``top/adopt-pending`` (two applies with no mPacket between them on an idle port) fails today and is listed as a known issue. The idle port with a lowered LATCOMP is not tested
+   * - AD-04
+     - The record builder applies its decision 13 cycles after the take. A load of its registers at the pulse reaches a START taken just before the pulse that the parser and the tracker have already handled with the older values, so its filter judges comparator results of another apply. In the cycle after such a load the need can exceed the keep limit, and a record can overrun the buffer
+     - moderate
+     - The forced adoption goes down the builder's decision line as a token beside the adopt and bank bits, entered with the pending bank. The registers load when it leaves the line, and in that cycle the need and snap are driven from the bank as an adoption does, so the keep and marker limits follow in the same cycle
+     - Change not built in this round. Not tested
+   * - AD-05
+     - In the stated exception (a receive clock cut or unlocked port time), an mPacket whose hold stage is in the cycle of the forced adoption takes its time and classification from one word and its enable, preemption and maximum length from another. A START held back across a cut of 131 us or more is run by the receiver with the older word and by the core units with the newer apply
+     - minor
+     - The hold stage computes the values in use from the pending word in the cycle in which a word replaces it. The remaining difference between the receiver and the core units needs a key check in both domains, so it is written into the sections on port configuration and preemption of the interface specification as an exception
+     - Change not built in this round. Not tested
+   * - AD-06
+     - The plan judged a START in the pulse cycle against the new apply. The adopting stages see the START taken one cycle before the pulse then, so a past key lets the parser and the tracker give it the new apply and the builder the older one
+     - minor
+     - The item in the pulse cycle is judged against the older pending apply, which gives the same values as the forced adoption. The new apply is judged from the STARTs taken in the pulse cycle or later, as today
+     - Plan text. Not tested

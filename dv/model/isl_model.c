@@ -863,7 +863,8 @@ static void adopt_now(int port, double t)
 }
 
 /* Settings that the next apply makes active at key_ns, monotonic. An apply
-   that no mPacket adopted before the next one is adopted by that next apply. */
+   that no mPacket adopted is in effect once the next one is made, because
+   every mPacket that arrives after its settling is at or above its key. */
 void isl_model_port_config_at(int port, int preempt, int snap, int filter_en, int filter_mask,
                               int sid_method, double key_ns)
 {

@@ -2028,6 +2028,7 @@ module tb_top;
       "hidden_start": test_hidden_start();
       "modes":        test_modes();
       "adopt_pending": test_adopt_pending();
+      "adopt_restart": test_adopt_restart();
       "dropend":      test_dropend();
       "dropmix":      test_dropmix();
       "dropwire":     test_dropwire();

@@ -22,16 +22,16 @@
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Apply at a key 10 us ahead
+  // Apply at a key ahead of now
   // ---------------------------------------------------------------------------
   // Ports 0 and 1 take a new snap length, preemption handling and stream
   // method, and port 0 the given latency compensation. Returns once the
-  // activation has been reported.
+  // activation has been reported, which is soon after the command.
   task automatic adopt_apply(int snap, int preempt, int method_step, int unsigned latcomp,
-                             output real key_ns);
+                             real lead_ns, output real key_ns);
     int unsigned value;
     longint key;
-    key_ns = real'(longint'(mode_now_ns() + 10000.0));
+    key_ns = real'(longint'(mode_now_ns() + lead_ns));
     for (int p = 0; p < ADOPT_PORTS; p++) begin
       mode_method[p] = (mode_method[p] + method_step) % 4;
       if (p == 0) adopt_latcomp[p] = latcomp;
@@ -61,8 +61,8 @@
     reg_read(`SW_ISL_APPLY_KEY_HI, value);
     key |= longint'(value) << 32;
     check(key == longint'(key_ns), $sformatf("APPLY_KEY %0d, activation time %0.0f ns", key, key_ns));
-    $display("INFO adopt_pending: key %0.0f ns, snap %0d, preempt %0d, methods %0d/%0d, port 0 LATCOMP %h",
-             key_ns, snap, preempt, mode_method[0], mode_method[1], adopt_latcomp[0]);
+    $display("INFO %s: key %0.0f ns, snap %0d, preempt %0d, methods %0d/%0d, port 0 LATCOMP %h",
+             test_name, key_ns, snap, preempt, mode_method[0], mode_method[1], adopt_latcomp[0]);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -92,9 +92,9 @@
     for (int p = 0; p < PORTS; p++) adopt_send(p, mode_now_ns() + 2000.0 + 500.0 * p);
     repeat (4000) @(posedge core_clk);
 
-    adopt_apply(96, 0, 1, ADOPT_LATCOMP, key1_ns);
+    adopt_apply(96, 0, 1, ADOPT_LATCOMP, 10000.0, key1_ns);
     mode_settle();
-    adopt_apply(200, 1, 2, ADOPT_LATCOMP, key2_ns);
+    adopt_apply(200, 1, 2, ADOPT_LATCOMP, 10000.0, key2_ns);
 
     // Stamped 10 us before the second key, then 20 us after it
     for (int p = 0; p < ADOPT_PORTS; p++) begin
@@ -107,5 +107,56 @@
     drain();
     check(frame_records == PORTS + 2 * ADOPT_PORTS,
           $sformatf("%0d frame records, expected %0d", frame_records, PORTS + 2 * ADOPT_PORTS));
+    finish_test(60);
+  endtask
+
+  // An apply made while port 0's receive domain is in reset, with its key
+  // 1 ms ahead. The receiver gets the word in use again right after the
+  // reset and the new word a few cycles later, and the mPacket 500 ns after
+  // the reset must still run under the old word, with preemption handling
+  // off, as the tracker does. A start fragment is bad SMD then.
+  task automatic test_adopt_restart();
+    real key_ns;
+    real assert_fs;
+    real release_fs;
+    longint slot;
+    byte unsigned frame[];
+    default_clocks();
+    port_preempt[0] = 0;
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      mode_preempt[p] = port_preempt[p];
+      mode_method[p] = `SW_ISL_PARSE_SID_RESET & `SW_ISL_PARSE_SID_METHOD_MASK;
+    end
+    for (int p = 0; p < ADOPT_PORTS; p++) adopt_latcomp[p] = port_latcomp[p];
+    wait_locked(60000.0);
+    mode_settle();
+    isl_model_allow_unlocked(1);
+
+    // The port adopts the word of the bring-up
+    slot = send_express(0, 200);
+    while ($realtime < pcs_slot_time(0, slot) + 2000.0e6) @(posedge core_clk);
+
+    @(posedge rx_clk[0]);
+    rx_rst_n[0] <= 1'b0;
+    assert_fs = $realtime;
+    adopt_apply(128, 1, 0, port_latcomp[0], 1.0e6, key_ns);
+    @(posedge rx_clk[0]);
+    rx_rst_n[0] <= 1'b1;
+    release_fs = $realtime + 3.0 * pcs_period(0);
+    isl_model_port_reset(0, assert_fs, release_fs);
+    $display("INFO adopt_restart: port 0 reset from %0.0f to %0.0f ns", assert_fs / 1.0e6,
+             release_fs / 1.0e6);
+
+    // One start fragment before the key, one after it
+    make_frame(200, frame);
+    compose(MP_START, 0, 0, frame, 0, frame.size(), 1'b1);
+    send_symbols(0, (pcs_word_index(0) + 200) * 8);
+    while (mode_now_ns() < key_ns + 2000.0) repeat (100) @(posedge core_clk);
+    make_frame(200, frame);
+    compose(MP_START, 1, 0, frame, 0, frame.size(), 1'b1);
+    void'(send_next(0));
+    drain();
+    check(frame_records == 3, $sformatf("%0d frame records, expected 3", frame_records));
     finish_test(60);
   endtask

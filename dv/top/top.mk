@@ -27,7 +27,8 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-fragwrap test-top-modes test-top-dropend test-top-dropmix test-top-dropwire \
              test-top-dropstall test-top-axierr-markers test-top-hidden-start \
              test-top-reset-open \
-             test-top-preempt-errors test-top-adopt-pending
+             test-top-preempt-errors test-top-adopt-pending \
+             test-top-adopt-restart
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -133,6 +134,9 @@ test-top-reset-open:
 
 test-top-adopt-pending:
 	$(call top_run,adopt_pending,34,)
+
+test-top-adopt-restart:
+	$(call top_run,adopt_restart,35,+max_cycles=700000)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
