@@ -339,6 +339,17 @@ Target                          What it checks                                  
                                 while a preempted frame is open, its continuation
                                 at the first word after the reset, FRAG_BREAK,
                                 CONT_NO_OPEN and ABANDONED each rising by one
+``test-top-adopt-pending``      two applies on idle ports 0 and 1, the first with   AD-03, rule of
+                                another snap length, preemption handling, stream    adoption
+                                method and on port 0 a LATCOMP of 60,000 ns, then
+                                on each port an mPacket stamped 10 us before the
+                                second key and taken after its pulse, which runs
+                                under the first apply, and one 20 us after the key
+``test-top-adopt-restart``      an apply with preemption handling on and its key    AD-02, receiver
+                                1 ms ahead made during a receive-domain reset of    restart
+                                port 0, a start fragment 512 ns after the reset
+                                that is bad SMD under the word in use, and one
+                                after the key that is a start
 ``test-top-dropmix``            line events every third word on four ports while    builder markers
                                 the host memory takes nothing for 50 us, so the     dropped in staging,
                                 builders drop and the packer drops their markers,   exactly once
@@ -1220,6 +1231,11 @@ Target                         Result  Figures
                                        discarded starts in error line events
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                        1,307 records, no loss
+``test-top-adopt-pending``     fail    port 1 records the mPacket before the second key with the
+                                       snap length and stream method from before the first apply,
+                                       port 0 stamps it without the compensation of the first
+``test-top-adopt-restart``     fail    the start fragment before the key is recorded as a start
+                                       (kind 1), where the word in use makes it bad SMD (kind 5)
 ``test-trig-ontime``           pass    77 edges in their exact cycle, 41 of them on FRER verdicts
                                        at the 100 ns delay with the four ports' frame ends bunched
 ``test-trig-latency``          pass    worst decision 91.0 ns in every class; a gate closed at the
