@@ -1987,6 +1987,8 @@ module tb_top;
 
   `include "tb_top_modes.svh"
 
+  `include "tb_top_adopt.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -2031,6 +2033,8 @@ module tb_top;
       "fragwrap":     test_fragwrap();
       "hidden_start": test_hidden_start();
       "modes":        test_modes();
+      "adopt_pending": test_adopt_pending();
+      "adopt_restart": test_adopt_restart();
       "dropend":      test_dropend();
       "dropmix":      test_dropmix();
       "dropwire":     test_dropwire();
