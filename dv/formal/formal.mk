@@ -14,6 +14,7 @@ FORMAL_TARGETS := $(foreach f,$(FORMAL_SBY),formal-$(notdir $(patsubst %/,%,$(di
 FORMAL_LONG  := formal-trigger_seq-chain_fire formal-trigger_seq-chain_reach \
                 formal-capture_packer-packer_count formal-capture_packer-packer_reach \
                 formal-event_lane-lane_due formal-event_lane-lane_order
+FORMAL_LONG  += formal-frer_rmw-rmw_serial formal-frer_rmw-rmw_reach
 FORMAL_ORDER := $(filter $(FORMAL_TARGETS),$(FORMAL_LONG)) $(filter-out $(FORMAL_LONG),$(FORMAL_TARGETS))
 
 .PHONY: formal $(FORMAL_TARGETS)
