@@ -780,6 +780,18 @@ Proof                      Property                                         Size
 ``frer_counts-``           the depth of ``cq_order`` reaches a full queue   cover, 13 cycles
 ``cq_reach``               and the sixth request leaving after the
                            pointers wrap
+``frer_rmw-rmw_serial``    with the rows of stage V2 taken as the serial    whole unit, 4 streams,
+                           state after their batch, stage V1 takes for      2 table entries, 2-row
+                           every slot and command of the watched stream     state buffer, lane
+                           the serial state after every batch older than    queues of 4, slots 0 and
+                           the batch ahead, with its effective timeouts;    1, counter pipeline
+                           every row written to the state memory for the    free, bounded to 10
+                           stream is its serial state; only analyzed frame  cycles
+                           ends are analyzed
+``frer_rmw-rmw_reach``     the depth of ``rmw_serial`` reaches updates of   cover, 10 cycles
+                           the stream in batches one, two and three cycles
+                           apart, and a CLEAR behind a frame end of the
+                           stream in one batch
 =========================  ===============================================  ==========================
 
 The counter write-back buffer harness issues a writing request when a free
@@ -935,7 +947,46 @@ source tie-break, and the due rule with the bound of the decision cycle. With
 the order of one source's two candidates swapped in a copy of the lane,
 ``lane_order`` fails at cycle 7 and the unit test fails on the checker.
 
-No proof is written yet for FRER.
+The FRER proof ``frer_rmw-rmw_serial`` drives the whole ``isl_frer`` at
+sizes that the defines of its header set, redefined in a file of the
+harness: four streams, two row-table entries with one new entry a cycle, a
+state write-back buffer of two rows and lane queues of four entries. The
+counter pipeline is replaced by a stand-in whose room, command completion
+and walk flag are free inputs, because the stream state never reads the
+counters. The script holds the clearing walk off, and the proof starts from
+the state memory that the walk leaves, every row cleared, so that the first
+frame end can arrive in the first cycle after reset.
+
+The harness plays the lane as section 20.2.3 of the specification allows.
+Sources 0 and 1 deliver, slots 0 and 1 of a batch are used, an analyzed frame
+end is released only when the lane saw its row-ready flag in the cycle before
+and it arrived two or more cycles before, events leave in time order, and a
+batch is presented in the cycle after its releases. Frame times carry 12 free
+bits of nanoseconds, sequence numbers 9 free bits extended by sign, so that
+they wrap, and register writes of CMD, TIMEOUT_ARG and GLOBAL_TMO 12 free
+bits. The stream table hints of the four ports are free.
+
+One stream, chosen freely, is watched. The harness keeps its own copy of the
+stream's state and applies to it, in every cycle, the frame ends that V1
+admits in slot order and then the command that enters V1, by the rules of
+section 20.3, with GLOBAL_TMO of the batch's G cycle and TIMEOUT_ARG of the
+command's CMD write, as software wrote them. It reads the admission, the
+command's acceptance and entry, the rows at V1 and V2 and the state memory's
+pins by hierarchical reference. The chain of V2 did not finish within the
+time of a proof, so the script cuts V2's rows and effective timeouts, and the
+harness assumes that a row of the watched stream is the copy after its batch.
+The proof therefore covers the row table, the read of the state memory and
+the forwards of V2's rows into V1 and G, and asserts that V1 takes the copy
+as it stood before the batch ahead. The bound checker
+(``isl_frer_state_checker``) states the whole property for every stream in
+simulation: every row that V2 writes is the serial state after its batch,
+and every row written to the state memory is the serial state.
+
+Within 10 cycles no changed row is evicted, so the write-back buffer and the
+memory writes are not reached by the proof, and the memory assertion is
+checked in simulation only. With stage G's forward of the row that V2 writes
+in the same cycle removed in a copy of ``isl_frer_take``, the proof fails at
+step 9 and ``make test-unit-frer`` fails on the checker.
 
 2.5 Mutants
 -----------
@@ -1529,7 +1580,8 @@ Coverage with a random start state     the coverage runs start from zeros, becau
                                        would randomize the testbench's variables as well
 Coverage of failing runs               runs that fail under Verilator alone add no data (3.1)
 Formal proofs                          every proof is bounded (2.4); the event lane's with two
-                                       of its five sources delivering; none for FRER
+                                       of its five sources delivering; FRER's at four streams
+                                       with two of five slots
 Layout of four units                   ``isl_port_pipe``, ``isl_event_lane``, ``isl_frer`` and
                                        ``isl_trigger_seq`` were not laid out, and
                                        ``isl_event_merger``, ``isl_lat_corr`` and
