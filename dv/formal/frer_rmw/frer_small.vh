@@ -5,13 +5,13 @@
 // Read after isl_frer.vh and before the units, whose own includes of that
 // header are then skipped by its guard.
 
-// Four streams, so the clearing walk takes four cycles
+// Four streams
 `undef ISL_FRER_STREAMS
 `undef ISL_FRER_AW
 `define ISL_FRER_STREAMS 4
 `define ISL_FRER_AW      2
 
-// Two table entries and one new entry a cycle, so rows are evicted early
+// Two table entries and one new entry a cycle
 `undef ISL_FRER_RT
 `undef ISL_FRER_RT_AW
 `undef ISL_FRER_ALLOC
