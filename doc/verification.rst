@@ -986,7 +986,8 @@ Within 10 cycles no changed row is evicted, so the write-back buffer and the
 memory writes are not reached by the proof, and the memory assertion is
 checked in simulation only. With stage G's forward of the row that V2 writes
 in the same cycle removed in a copy of ``isl_frer_take``, the proof fails at
-step 9 and ``make test-unit-frer`` fails on the checker.
+step 9 and ``make test-unit-frer`` fails on the checker. The proof takes about
+four minutes of processor time and its cover about three.
 
 2.5 Mutants
 -----------
