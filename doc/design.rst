@@ -1270,8 +1270,8 @@ V1 are checked with it.
 
 As built, no output of V2's chain feeds the table or stage G in the same
 cycle. V2's rows are registered with their effective timeouts, formed with
-GLOBAL_TMO of V2's cycle and of the cycle before by the selects that build
-the rows, and are written into the table from that register one cycle later.
+GLOBAL_TMO of V2's cycle by the selects that build the rows, and are written
+into the table from that register one cycle later.
 A batch whose G cycle is the V2 cycle of a batch two ahead takes that batch's
 rows in V1 from the register, with a one-hot select that G forms from the
 entry indexes. A batch whose G cycle is the write cycle takes them in G from
@@ -1318,11 +1318,9 @@ added.
 
 Every effective timeout of a batch is formed with GLOBAL_TMO of the batch's
 G cycle, and every frame is judged once, in its own V2 cycle, so a write of
-GLOBAL_TMO applies to the batches that pass G from the next cycle on. G still
-forms each row's effective timeout a second time with GLOBAL_TMO of the cycle
-before, for the compares of the batch ahead's positions as successors. Since
-the chain state of the batch ahead is carried, those compares are no longer
-read, and synthesis removes them with the second value.
+GLOBAL_TMO applies to the batches that pass G from the next cycle on. V1
+forms no timeout compare for the positions of the batch ahead, because their
+outcome is taken from the carried chain state.
 
 V1 forms its pair terms for every pair whatever the handles and uses them only
 where the handles match. A batch holds at most five slots and the batch ahead

@@ -417,5 +417,5 @@ later and the staging macros' inputs behind a register.
    * - TM-04
      - With the batch ahead's chain state carried, the effective timeouts formed with the GLOBAL_TMO of the cycle before are no longer read
      - minor
-     - Left in the RTL for this round. They feed only the compares of the batch ahead as successors, whose results nothing reads, and synthesis removes them. The design document says so
-     - ``unit/frer_verdict_global`` (GLOBAL_TMO writes between batches)
+     - Removed. Stage G forms each row's effective timeout with the GLOBAL_TMO of its own cycle only, the verdict stages take no second value, and V1 forms no timeout compare for the positions of the batch ahead
+     - ``unit/frer_verdict_global`` (GLOBAL_TMO writes between batches), ``unit/frer_verdict``, ``unit/frer``, ``anl/frer``, ``anl/frer-trig``

@@ -151,7 +151,6 @@ module isl_frer (
   wire [         6*AW-1:0] wr_handle;
   wire [        6*STW-1:0] wr_row;
   wire [         6*TW-1:0] wr_tmo;
-  wire [         6*TW-1:0] wr_tmo_before;
   wire [             EW:0] table_used;
   wire [`ISL_FRER_WB_AW:0] state_wb_used;
 
@@ -213,17 +212,6 @@ module isl_frer (
       .m_refs       (lane_refs)
   );
 
-  // GLOBAL_TMO of the cycle before
-  reg [TW-1:0] global_before_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      global_before_reg <= `ISL_FRER_TMO_RESET;
-    end else begin
-      global_before_reg <= global_tmo;
-    end
-  end
-
   // =========================================================================
   // Stage G
   // =========================================================================
@@ -233,7 +221,6 @@ module isl_frer (
   wire [S*EW-1:0] g_entry;
   wire [S*STW-1:0] g_row;
   wire [S*TW-1:0] g_tmo;
-  wire [S*TW-1:0] g_tmo_before;
   wire g_cmd_valid;
   wire [2-1:0] g_cmd_code;
   wire [AW-1:0] g_cmd_handle;
@@ -241,45 +228,41 @@ module isl_frer (
   wire [EW-1:0] g_cmd_entry;
   wire [STW-1:0] g_cmd_row;
   wire [TW-1:0] g_cmd_tmo;
-  wire [TW-1:0] g_cmd_tmo_before;
   wire [TW-1:0] g_tmo_cmd_ahead;
   wire [(S+1)*6-1:0] g_forward;
 
   isl_frer_take u_take (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_code          (rel_code),
-      .s_entry         (rel_entry),
-      .s_cmd_valid     (cmd_go),
-      .s_cmd_code      (cmd_code_reg),
-      .s_cmd_handle    (cmd_handle_reg),
-      .s_cmd_arg       (cmd_arg_reg),
-      .s_cmd_entry     (cmd_entry_reg),
-      .s_rows          (table_rows),
-      .s_tmo_zero      (table_tmo_zero),
-      .s_fw_valid      (wr_valid),
-      .s_fw_entry      (v3_entry_reg),
-      .s_fw_row        (wr_row),
-      .s_v2_write      (v2_write),
-      .s_v2_entry      (v2_entry_reg),
-      .global_tmo      (global_tmo),
-      .global_before   (global_before_reg),
-      .m_valid         (g_valid),
-      .m_code          (g_code),
-      .m_entry         (g_entry),
-      .m_row           (g_row),
-      .m_tmo           (g_tmo),
-      .m_tmo_before    (g_tmo_before),
-      .m_cmd_valid     (g_cmd_valid),
-      .m_cmd_code      (g_cmd_code),
-      .m_cmd_handle    (g_cmd_handle),
-      .m_cmd_arg       (g_cmd_arg),
-      .m_cmd_entry     (g_cmd_entry),
-      .m_cmd_row       (g_cmd_row),
-      .m_cmd_tmo       (g_cmd_tmo),
-      .m_cmd_tmo_before(g_cmd_tmo_before),
-      .m_tmo_cmd_ahead (g_tmo_cmd_ahead),
-      .m_forward       (g_forward)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_code         (rel_code),
+      .s_entry        (rel_entry),
+      .s_cmd_valid    (cmd_go),
+      .s_cmd_code     (cmd_code_reg),
+      .s_cmd_handle   (cmd_handle_reg),
+      .s_cmd_arg      (cmd_arg_reg),
+      .s_cmd_entry    (cmd_entry_reg),
+      .s_rows         (table_rows),
+      .s_tmo_zero     (table_tmo_zero),
+      .s_fw_valid     (wr_valid),
+      .s_fw_entry     (v3_entry_reg),
+      .s_fw_row       (wr_row),
+      .s_v2_write     (v2_write),
+      .s_v2_entry     (v2_entry_reg),
+      .global_tmo     (global_tmo),
+      .m_valid        (g_valid),
+      .m_code         (g_code),
+      .m_entry        (g_entry),
+      .m_row          (g_row),
+      .m_tmo          (g_tmo),
+      .m_cmd_valid    (g_cmd_valid),
+      .m_cmd_code     (g_cmd_code),
+      .m_cmd_handle   (g_cmd_handle),
+      .m_cmd_arg      (g_cmd_arg),
+      .m_cmd_entry    (g_cmd_entry),
+      .m_cmd_row      (g_cmd_row),
+      .m_cmd_tmo      (g_cmd_tmo),
+      .m_tmo_cmd_ahead(g_tmo_cmd_ahead),
+      .m_forward      (g_forward)
   );
 
 
@@ -368,23 +351,19 @@ module isl_frer (
   // Rows of the batch two ahead, from V2's row register
   reg [(S+1)*STW-1:0] v1_row;
   reg [(S+1)*TW-1:0] v1_tmo;
-  reg [(S+1)*TW-1:0] v1_tmo_before;
   integer w;
 
   always @* begin
-    v1_row        = {g_cmd_row, g_row};
-    v1_tmo        = {g_cmd_tmo, g_tmo};
-    v1_tmo_before = {g_cmd_tmo_before, g_tmo_before};
+    v1_row = {g_cmd_row, g_row};
+    v1_tmo = {g_cmd_tmo, g_tmo};
     for (j = 0; j <= S; j = j + 1) begin
       if (|g_forward[j*6+:6]) begin
-        v1_row[j*STW+:STW]      = {STW{1'b0}};
-        v1_tmo[j*TW+:TW]        = {TW{1'b0}};
-        v1_tmo_before[j*TW+:TW] = {TW{1'b0}};
+        v1_row[j*STW+:STW] = {STW{1'b0}};
+        v1_tmo[j*TW+:TW]   = {TW{1'b0}};
         for (w = 0; w < 6; w = w + 1) begin
           if (g_forward[j*6+w]) begin
-            v1_row[j*STW+:STW]      = v1_row[j*STW+:STW] | wr_row[w*STW+:STW];
-            v1_tmo[j*TW+:TW]        = v1_tmo[j*TW+:TW] | wr_tmo[w*TW+:TW];
-            v1_tmo_before[j*TW+:TW] = v1_tmo_before[j*TW+:TW] | wr_tmo_before[w*TW+:TW];
+            v1_row[j*STW+:STW] = v1_row[j*STW+:STW] | wr_row[w*STW+:STW];
+            v1_tmo[j*TW+:TW]   = v1_tmo[j*TW+:TW] | wr_tmo[w*TW+:TW];
           end
         end
       end
@@ -399,36 +378,32 @@ module isl_frer (
   wire [S*LW-1:0] vd_lost;
 
   isl_frer_verdict u_verdict (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_valid         (v1_valid),
-      .s_handle        (ev_handle),
-      .s_seq           (ev_seq),
-      .s_time          (ev_time),
-      .s_row           (v1_row[S*STW-1:0]),
-      .s_tmo           (v1_tmo[S*TW-1:0]),
-      .s_tmo_before    (v1_tmo_before[S*TW-1:0]),
-      .s_cmd_valid     (v1_cmd_valid),
-      .s_cmd_code      (g_cmd_code),
-      .s_cmd_handle    (g_cmd_handle),
-      .s_cmd_arg       (g_cmd_arg),
-      .s_cmd_row       (v1_row[S*STW+:STW]),
-      .s_cmd_tmo       (v1_tmo[S*TW+:TW]),
-      .s_cmd_tmo_before(v1_tmo_before[S*TW+:TW]),
-      .s_tmo_cmd_ahead (g_tmo_cmd_ahead),
-      .global_tmo      (global_tmo),
-      .global_before   (global_before_reg),
-      .m_vd_valid      (m_vd_valid),
-      .m_vd_kinds      (m_vd_kinds),
-      .m_passed        (vd_passed),
-      .m_reset         (vd_reset),
-      .m_lost          (vd_lost),
-      .m_wr_valid      (wr_valid),
-      .m_wr_handle     (wr_handle),
-      .m_wr_row        (wr_row),
-      .m_wr_tmo        (wr_tmo),
-      .m_wr_tmo_before (wr_tmo_before),
-      .m_v2_write      (v2_write)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (v1_valid),
+      .s_handle       (ev_handle),
+      .s_seq          (ev_seq),
+      .s_time         (ev_time),
+      .s_row          (v1_row[S*STW-1:0]),
+      .s_tmo          (v1_tmo[S*TW-1:0]),
+      .s_cmd_valid    (v1_cmd_valid),
+      .s_cmd_code     (g_cmd_code),
+      .s_cmd_handle   (g_cmd_handle),
+      .s_cmd_arg      (g_cmd_arg),
+      .s_cmd_row      (v1_row[S*STW+:STW]),
+      .s_cmd_tmo      (v1_tmo[S*TW+:TW]),
+      .s_tmo_cmd_ahead(g_tmo_cmd_ahead),
+      .global_tmo     (global_tmo),
+      .m_vd_valid     (m_vd_valid),
+      .m_vd_kinds     (m_vd_kinds),
+      .m_passed       (vd_passed),
+      .m_reset        (vd_reset),
+      .m_lost         (vd_lost),
+      .m_wr_valid     (wr_valid),
+      .m_wr_handle    (wr_handle),
+      .m_wr_row       (wr_row),
+      .m_wr_tmo       (wr_tmo),
+      .m_v2_write     (v2_write)
   );
 
   // Entries of the batch in V2, to write its rows back

@@ -30,9 +30,8 @@ module isl_frer_take (
     input wire [                          6-1:0] s_v2_write,
     input wire [          6*`ISL_FRER_RT_AW-1:0] s_v2_entry,
 
-    // Global timeout of this cycle and the one before
+    // Global timeout
     input wire [`ISL_FRER_TMO_W-1:0] global_tmo,
-    input wire [`ISL_FRER_TMO_W-1:0] global_before,
 
     // Stage V1
     output reg [                 `ISL_FRER_SLOTS-1:0] m_valid,
@@ -40,7 +39,6 @@ module isl_frer_take (
     output reg [ `ISL_FRER_SLOTS*`ISL_FRER_RT_AW-1:0] m_entry,
     output reg [  `ISL_FRER_SLOTS*`ISL_FRER_ST_W-1:0] m_row,
     output reg [ `ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] m_tmo,
-    output reg [ `ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] m_tmo_before,
     output reg                                        m_cmd_valid,
     output reg [                               2-1:0] m_cmd_code,
     output reg [                    `ISL_FRER_AW-1:0] m_cmd_handle,
@@ -48,7 +46,6 @@ module isl_frer_take (
     output reg [                 `ISL_FRER_RT_AW-1:0] m_cmd_entry,
     output reg [                  `ISL_FRER_ST_W-1:0] m_cmd_row,
     output reg [                 `ISL_FRER_TMO_W-1:0] m_cmd_tmo,
-    output reg [                 `ISL_FRER_TMO_W-1:0] m_cmd_tmo_before,
     output reg [                 `ISL_FRER_TMO_W-1:0] m_tmo_cmd_ahead,
 
     // Rows that V1 takes from V2's row register instead, one-hot per slot
@@ -76,7 +73,6 @@ module isl_frer_take (
   reg [(S+1)*STW-1:0] take_row;
   reg [S:0] take_zero;
   reg [(S+1)*TW-1:0] take_tmo;
-  reg [(S+1)*TW-1:0] take_tmo_before;
   reg [STW-1:0] fw_row;
   reg fw_hit;
   reg fw_zero;
@@ -98,8 +94,6 @@ module isl_frer_take (
       take_row[j*STW+:STW] = fw_hit ? fw_row : s_rows[take_entry[j*EW+:EW]*STW+:STW];
       take_zero[j] = fw_hit ? fw_zero : s_tmo_zero[take_entry[j*EW+:EW]];
       take_tmo[j*TW+:TW] = take_zero[j] ? global_tmo : take_row[j*STW+`ISL_FRER_ST_TMO_LSB+:TW];
-      take_tmo_before[j*TW+:TW] =
-          take_zero[j] ? global_before : take_row[j*STW+`ISL_FRER_ST_TMO_LSB+:TW];
     end
   end
 
@@ -130,20 +124,18 @@ module isl_frer_take (
       m_cmd_valid <= s_cmd_valid;
       m_forward   <= forward;
     end
-    m_code           <= s_code;
-    m_entry          <= s_entry;
-    m_row            <= take_row[0+:S*STW];
-    m_tmo            <= take_tmo[0+:S*TW];
-    m_tmo_before     <= take_tmo_before[0+:S*TW];
-    m_cmd_code       <= s_cmd_code;
-    m_cmd_handle     <= s_cmd_handle;
-    m_cmd_arg        <= s_cmd_arg;
-    m_cmd_entry      <= s_cmd_entry;
-    m_cmd_row        <= take_row[S*STW+:STW];
-    m_cmd_tmo        <= take_tmo[S*TW+:TW];
-    m_cmd_tmo_before <= take_tmo_before[S*TW+:TW];
+    m_code          <= s_code;
+    m_entry         <= s_entry;
+    m_row           <= take_row[0+:S*STW];
+    m_tmo           <= take_tmo[0+:S*TW];
+    m_cmd_code      <= s_cmd_code;
+    m_cmd_handle    <= s_cmd_handle;
+    m_cmd_arg       <= s_cmd_arg;
+    m_cmd_entry     <= s_cmd_entry;
+    m_cmd_row       <= take_row[S*STW+:STW];
+    m_cmd_tmo       <= take_tmo[S*TW+:TW];
     // The command now in V1 is the one ahead of the batch taken here
-    m_tmo_cmd_ahead  <= effective(m_cmd_valid ? m_cmd_arg : {TW{1'b0}}, global_tmo);
+    m_tmo_cmd_ahead <= effective(m_cmd_valid ? m_cmd_arg : {TW{1'b0}}, global_tmo);
   end
 
 endmodule

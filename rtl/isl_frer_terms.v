@@ -16,14 +16,12 @@ module isl_frer_terms (
     input wire [      `ISL_FRER_SLOTS*`ISL_NS_W-1:0] s_time,
     input wire [ `ISL_FRER_SLOTS*`ISL_FRER_ST_W-1:0] s_row,
     input wire [`ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] s_tmo,
-    input wire [`ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] s_tmo_before,
     input wire                                       s_cmd_valid,
     input wire [                              2-1:0] s_cmd_code,
     input wire [                   `ISL_FRER_AW-1:0] s_cmd_handle,
     input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_arg,
     input wire [                 `ISL_FRER_ST_W-1:0] s_cmd_row,
     input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
-    input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
     input wire [                `ISL_FRER_TMO_W-1:0] s_tmo_cmd_ahead,
 
     // Terms for stage V2
@@ -118,7 +116,6 @@ module isl_frer_terms (
   wire [  P*STW-1:0] pos_row;
   wire [OWN*STW-1:0] own_row = {s_cmd_row, s_row};
   wire [ OWN*TW-1:0] own_tmo = {s_cmd_tmo, s_tmo};
-  wire [ OWN*TW-1:0] own_tmo_before = {s_cmd_tmo_before, s_tmo_before};
   wire [   P*TW-1:0] pos_tmo;
 
   assign pos_valid  = {s_cmd_valid, s_valid, m_valid[OWN+:OWN]};
@@ -171,29 +168,23 @@ module isl_frer_terms (
     end
 
     // Rows: a position of the batch ahead takes the row of the first
-    // position of this batch with its stream. Its timeout is formed with the
-    // GLOBAL_TMO that the batch ahead was judged with, so that a write between
-    // the two batches does not judge its frames again with another value.
+    // position of this batch with its stream. The chain carries the state of
+    // the batch ahead from its own V2 cycle, so no timeout is formed for it.
     for (y = 0; y < P; y = y + 1) begin : g_row
       if (y >= OWN) begin : g_own
         assign pos_row[y*STW+:STW] = own_row[(y-OWN)*STW+:STW];
         assign pos_tmo[y*TW+:TW]   = own_tmo[(y-OWN)*TW+:TW];
       end else begin : g_ahead
         reg [STW-1:0] pick;
-        reg [TW-1:0] pick_tmo;
         integer j;
         always @* begin
-          pick     = {STW{1'b0}};
-          pick_tmo = {TW{1'b0}};
+          pick = {STW{1'b0}};
           for (j = OWN + OWN - 1; j >= OWN; j = j - 1) begin
-            if (same_any[j*P+y]) begin
-              pick     = own_row[(j-OWN)*STW+:STW];
-              pick_tmo = own_tmo_before[(j-OWN)*TW+:TW];
-            end
+            if (same_any[j*P+y]) pick = own_row[(j-OWN)*STW+:STW];
           end
         end
         assign pos_row[y*STW+:STW] = pick;
-        assign pos_tmo[y*TW+:TW]   = pick_tmo;
+        assign pos_tmo[y*TW+:TW]   = {TW{1'b0}};
       end
     end
   endgenerate
@@ -273,7 +264,7 @@ module isl_frer_terms (
 
       // Timeout compares with only the carry formed
       for (k = 0; k < NB; k = k + 1) begin : g_last
-        if (IS_FRAME && (k == RB || (k < y && k != CA))) begin : g_used
+        if (IS_OWN && (k == RB || (k < y && k != CA))) begin : g_used
           localparam KI = (k == RB) ? 0 : k;
           wire [NW-1:0] since = (k == RB) ? last : pos_time[KI*NW+:NW];
           wire [NW:0] limit_row = {1'b0, since} + {{(NW + 1 - TW - TS) {1'b0}}, tmo_row, {TS{1'b0}}};

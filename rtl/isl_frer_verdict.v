@@ -16,19 +16,16 @@ module isl_frer_verdict (
     input wire [      `ISL_FRER_SLOTS*`ISL_NS_W-1:0] s_time,
     input wire [ `ISL_FRER_SLOTS*`ISL_FRER_ST_W-1:0] s_row,
     input wire [`ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] s_tmo,
-    input wire [`ISL_FRER_SLOTS*`ISL_FRER_TMO_W-1:0] s_tmo_before,
     input wire                                       s_cmd_valid,
     input wire [                              2-1:0] s_cmd_code,
     input wire [                   `ISL_FRER_AW-1:0] s_cmd_handle,
     input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_arg,
     input wire [                 `ISL_FRER_ST_W-1:0] s_cmd_row,
     input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_tmo,
-    input wire [                `ISL_FRER_TMO_W-1:0] s_cmd_tmo_before,
     input wire [                `ISL_FRER_TMO_W-1:0] s_tmo_cmd_ahead,
 
-    // GLOBAL_TMO of this cycle and the one before, for the rows written
+    // GLOBAL_TMO, for the rows written
     input wire [`ISL_FRER_TMO_W-1:0] global_tmo,
-    input wire [`ISL_FRER_TMO_W-1:0] global_before,
 
     // Verdicts and outcomes of the frames, one cycle after V2
     output reg [`ISL_FRER_SLOTS-1:0] m_vd_valid,
@@ -47,7 +44,6 @@ module isl_frer_verdict (
     // Effective timeouts of those rows for a batch whose stage G is the
     // cycle of V2, and the streams that V2 writes in this cycle
     output reg [`ISL_FRER_VD_OWN*`ISL_FRER_TMO_W-1:0] m_wr_tmo,
-    output reg [`ISL_FRER_VD_OWN*`ISL_FRER_TMO_W-1:0] m_wr_tmo_before,
     output wire [`ISL_FRER_VD_OWN-1:0] m_v2_write
 );
 
@@ -110,14 +106,12 @@ module isl_frer_verdict (
       .s_time          (s_time),
       .s_row           (s_row),
       .s_tmo           (s_tmo),
-      .s_tmo_before    (s_tmo_before),
       .s_cmd_valid     (s_cmd_valid),
       .s_cmd_code      (s_cmd_code),
       .s_cmd_handle    (s_cmd_handle),
       .s_cmd_arg       (s_cmd_arg),
       .s_cmd_row       (s_cmd_row),
       .s_cmd_tmo       (s_cmd_tmo),
-      .s_cmd_tmo_before(s_cmd_tmo_before),
       .s_tmo_cmd_ahead (s_tmo_cmd_ahead),
       .m_valid         (valid),
       .m_frame         (frame),
@@ -371,7 +365,6 @@ module isl_frer_verdict (
   endfunction
 
   reg     [OWN*TW-1:0] wr_tmo;
-  reg     [OWN*TW-1:0] wr_tmo_before;
   reg     [    XW-1:0] select;
   reg     [    TW-1:0] row_tmo;
   integer              n;
@@ -382,8 +375,6 @@ module isl_frer_verdict (
       row_tmo = own_row[n*STW+`ISL_FRER_ST_TMO_LSB+:TW];
       wr_tmo[n*TW+:TW] = select[2] ? effective(arg_own, global_tmo) :
           select[1] ? effective(arg_ahead, global_tmo) : effective(row_tmo, global_tmo);
-      wr_tmo_before[n*TW+:TW] = select[2] ? effective(arg_own, global_before) :
-          select[1] ? effective(arg_ahead, global_before) : effective(row_tmo, global_before);
     end
   end
 
@@ -398,13 +389,12 @@ module isl_frer_verdict (
   end
 
   always @(posedge clk) begin
-    m_vd_kinds      <= kinds;
-    m_passed        <= passed[OWN+:SLOTS];
-    m_reset         <= reset[OWN+:SLOTS];
-    m_wr_handle     <= own_handle;
-    m_wr_row        <= new_row;
-    m_wr_tmo        <= wr_tmo;
-    m_wr_tmo_before <= wr_tmo_before;
+    m_vd_kinds  <= kinds;
+    m_passed    <= passed[OWN+:SLOTS];
+    m_reset     <= reset[OWN+:SLOTS];
+    m_wr_handle <= own_handle;
+    m_wr_row    <= new_row;
+    m_wr_tmo    <= wr_tmo;
   end
 
   wire unused = &{

@@ -55,16 +55,13 @@ module tb;
   logic [     SLOTS*NW-1:0] s_time;
   logic [    SLOTS*STW-1:0] s_row;
   logic [     SLOTS*TW-1:0] s_tmo;
-  logic [     SLOTS*TW-1:0] s_tmo_before;
   logic                     s_cmd_valid;
   logic [              1:0] s_cmd_code;
   logic [           AW-1:0] s_cmd_handle;
   logic [           TW-1:0] s_cmd_arg;
   logic [          STW-1:0] s_cmd_row;
   logic [           TW-1:0] s_cmd_tmo;
-  logic [           TW-1:0] s_cmd_tmo_before;
   logic [           TW-1:0] global_tmo;
-  logic [           TW-1:0] global_before;
   logic [           TW-1:0] s_tmo_cmd_ahead;
   int unsigned              arg_ahead;
   logic [        SLOTS-1:0] m_vd_valid;
@@ -85,17 +82,14 @@ module tb;
       .s_time      (s_time),
       .s_row       (s_row),
       .s_tmo       (s_tmo),
-      .s_tmo_before(s_tmo_before),
       .s_cmd_valid (s_cmd_valid),
       .s_cmd_code  (s_cmd_code),
       .s_cmd_handle(s_cmd_handle),
       .s_cmd_arg   (s_cmd_arg),
       .s_cmd_row   (s_cmd_row),
       .s_cmd_tmo   (s_cmd_tmo),
-      .s_cmd_tmo_before(s_cmd_tmo_before),
       .s_tmo_cmd_ahead(s_tmo_cmd_ahead),
       .global_tmo  (global_tmo),
-      .global_before(global_before),
       .m_vd_valid  (m_vd_valid),
       .m_vd_kinds  (m_vd_kinds),
       .m_passed    (m_passed),
@@ -378,20 +372,17 @@ module tb;
     s_time = '0;
     s_row = '0;
     s_tmo = '0;
-    s_tmo_before = '0;
     s_cmd_valid = 1'b0;
     s_cmd_code = '0;
     s_cmd_handle = '0;
     s_cmd_arg = '0;
     s_cmd_row = '0;
     s_cmd_tmo = '0;
-    s_cmd_tmo_before = '0;
     s_tmo_cmd_ahead = '0;
     if (!present) begin
       arg_ahead = 0;
       return;
     end
-    global_before = global_tmo;
     global_tmo = b.global;
     s_tmo_cmd_ahead = (arg_ahead != 0) ? arg_ahead : global_tmo;
     arg_ahead = b.cmd ? b.cmd_arg : 0;
@@ -402,7 +393,6 @@ module tb;
       s_time[j*NW+:NW] = b.time_ns[j];
       s_row[j*STW+:STW] = model_row(b.handle[j]);
       s_tmo[j*TW+:TW] = effective_tmo(s_row[j*STW+:STW], global_tmo);
-      s_tmo_before[j*TW+:TW] = effective_tmo(s_row[j*STW+:STW], global_before);
       b.grow[j] = s_row[j*STW+:STW];
     end
     s_cmd_valid = b.cmd[0];
@@ -411,7 +401,6 @@ module tb;
     s_cmd_arg = b.cmd_arg;
     s_cmd_row = model_row(b.cmd_handle);
     s_cmd_tmo = effective_tmo(s_cmd_row, global_tmo);
-    s_cmd_tmo_before = effective_tmo(s_cmd_row, global_before);
     b.grow[SLOTS] = s_cmd_row;
   endtask
 
