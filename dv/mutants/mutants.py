@@ -17,8 +17,9 @@ equiv: applies each row of equiv.csv to a copy of its module and proves the
       or for a row that names a reset with a SymbiYosys miter that starts
       both copies in one state, asserts the reset in the first cycle and
       leaves every input free after it. A row whose depth is "induct" is
-      proved net by net with Yosys's equivalence passes instead. Every row
-      has a time limit, and a row that reaches it is not proved.
+      proved net by net with Yosys's equivalence passes instead, and one
+      whose depth is "induct-slang" likewise, read with the slang frontend.
+      Every row has a time limit, and a row that reaches it is not proved.
 """
 
 import argparse
@@ -355,7 +356,7 @@ def equiv_row(row, spec, work_root):
         return row, "line-gone"
     if spec["reset"] != "-":
         return reset_row(row, spec, folder, files, models)
-    if spec["depth"] == "induct":
+    if spec["depth"] in ("induct", "induct-slang"):
         return induct_row(row, spec, folder, files, models)
     config = os.path.join(folder, "m%s.eqy" % row["id"])
     # Nets left unmatched are proved inside the logic around them, which
@@ -390,7 +391,7 @@ def equiv_row(row, spec, work_root):
     return row, ("proved" if proved else "not-proved")
 
 
-INDUCT_SIDE = """{models}read_verilog -sv -I{include} {paths}
+INDUCT_SIDE = """{models}{read}
 prep -top {top}
 flatten
 {evert}{hide}memory_map
@@ -420,6 +421,14 @@ def induct_row(row, spec, folder, files, models):
     are compared as outputs and their outputs are shared inputs of both copies.
     Unmatched nets (wildcards allowed) are given private names, so they are
     proved inside the logic around them. Undefined values are taken as zero.
+
+    Yosys's own frontend lowers a write to a constant index beyond a vector
+    into a write to an undefined constant, and the process then reads that
+    value back wherever an undefined bit of the same block is read, which
+    the simulator never does (it drops the write and reads an unknown). The
+    slang frontend drops the write as the simulator does, so a row whose
+    fault writes or reads beyond a vector is read with it (depth
+    "induct-slang").
     """
     include = os.path.join(ROOT, "rtl", "include")
     boxes = []
@@ -429,12 +438,17 @@ def induct_row(row, spec, folder, files, models):
     evert = "".join("expose -evert %s/t:%s\n" % (spec["top"], name) for name in boxes)
     unmatched = [name for name in spec["unmatched"].split() if name != "-"]
     hide = "".join("rename -hide %s/w:%s\n" % (spec["top"], name) for name in unmatched)
+    slang = spec["depth"] == "induct-slang"
     script = ""
     for side in ("gold", "gate"):
+        paths = " ".join(os.path.join(folder, side, path) for path in files)
+        if slang:
+            read = "read_slang -I%s %s --top %s" % (include, paths, spec["top"])
+        else:
+            read = "read_verilog -sv -I%s %s" % (include, paths)
         script += INDUCT_SIDE.format(
             models="".join("read_verilog -lib -I%s %s\n" % (include, os.path.join(ROOT, path)) for path in models),
-            include=include,
-            paths=" ".join(os.path.join(folder, side, path) for path in files),
+            read=read,
             top=spec["top"],
             side=side,
             evert=evert,
@@ -444,7 +458,7 @@ def induct_row(row, spec, folder, files, models):
         handle.write(script + INDUCT_TAIL)
     try:
         result = subprocess.run(
-            ["yosys", "-q", "-l", "induct.log", "induct.ys"],
+            ["yosys"] + (["-m", "slang"] if slang else []) + ["-q", "-l", "induct.log", "induct.ys"],
             cwd=folder,
             capture_output=True,
             text=True,
