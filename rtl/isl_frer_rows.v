@@ -53,7 +53,6 @@ module isl_frer_rows (
   localparam QW = `ISL_FRER_RDQ_AW;
   localparam [3:0] HOLD = `ISL_FRER_HINT_HOLD;
   localparam [WBW:0] WB_SIZE = WB;
-  localparam [NR-1:0] FIRST_LOOKUP = {{(NR - 1) {1'b0}}, 1'b1};
 
   // =========================================================================
   // Table state
@@ -113,7 +112,7 @@ module isl_frer_rows (
   reg  [    NR-1:0] dup;
   reg  [    NR-1:0] miss_lead;
   reg  [ NR*EW-1:0] hit_entry;
-  reg  [ NR*NR-1:0] lead;
+  reg  [  NR*4-1:0] lead_of;
   reg  [  NR*4-1:0] rank;
   reg  [    NR-1:0] wb_hit;
   reg  [NR*WBW-1:0] wb_slot;
@@ -140,11 +139,11 @@ module isl_frer_rows (
         end
       end
       dup[i] = 1'b0;
-      lead[i*NR+:NR] = FIRST_LOOKUP << i;
+      lead_of[i*4+:4] = i[3:0];
       for (j = i - 1; j >= 0; j = j - 1) begin
         if (s_req_valid[j] && s_req_handle[j*AW+:AW] == s_req_handle[i*AW+:AW]) begin
           dup[i] = 1'b1;
-          lead[i*NR+:NR] = FIRST_LOOKUP << j;
+          lead_of[i*4+:4] = j[3:0];
         end
       end
     end
@@ -258,14 +257,17 @@ module isl_frer_rows (
   // Lookup results
   // =========================================================================
   reg [E-1:0] issued_now;
-  reg [NR-1:0] own_found;
-  reg [NR*EW-1:0] own_entry;
-  reg [NR-1:0] own_issued;
+  reg [16-1:0] own_found;
+  reg [16*EW-1:0] own_entry;
+  reg [16-1:0] own_issued;
 
   always @* begin
     for (e = 0; e < E; e = e + 1) begin
       issued_now[e] = ent_ready_reg[e] || ent_issued_reg[e] || (issue && issue_entry == e[EW-1:0]);
     end
+    own_found  = {16{1'b0}};
+    own_entry  = {16 * EW{1'b0}};
+    own_issued = {16{1'b0}};
     for (i = 0; i < NR; i = i + 1) begin
       own_found[i]        = hit[i];
       own_entry[i*EW+:EW] = hit_entry[i*EW+:EW];
@@ -278,14 +280,10 @@ module isl_frer_rows (
         end
       end
     end
-    // Results of each lookup's lead, selected one-hot
     for (i = 0; i < NR; i = i + 1) begin
-      m_req_found[i]        = |(lead[i*NR+:NR] & own_found);
-      m_req_issued[i]       = |(lead[i*NR+:NR] & own_issued);
-      m_req_entry[i*EW+:EW] = {EW{1'b0}};
-      for (j = 0; j < NR; j = j + 1) begin
-        m_req_entry[i*EW+:EW] = m_req_entry[i*EW+:EW] | ({EW{lead[i*NR+j]}} & own_entry[j*EW+:EW]);
-      end
+      m_req_found[i]        = own_found[lead_of[i*4+:4]];
+      m_req_entry[i*EW+:EW] = own_entry[lead_of[i*4+:4]*EW+:EW];
+      m_req_issued[i]       = own_issued[lead_of[i*4+:4]];
     end
   end
 
