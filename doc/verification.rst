@@ -942,7 +942,7 @@ No proof is written yet for FRER.
 
 ``dv/mutants/table.csv`` holds one-line faults drawn by script across the
 units, each with the test that must fail on it (``make mutants``). The table
-below counts its 71 rows. A row that no test kills is either proved equivalent
+below counts its 72 rows. A row that no test kills is either proved equivalent
 or waived, and ``waivers.txt`` gives the reason for each. A proved row has an
 equivalence run in ``equiv.csv``, run by ``make mutants-equiv``, which fails
 unless the mutated module is proved equal to the original. Such a row is not a
@@ -990,15 +990,15 @@ State                           Rows   Rows by number
 ==============================  =====  ==========================================
 killed by their test            61
 proved equivalent               5      34, 35, 55, 69, 73
-waived                          5      16, 18, 61, 64, 68
+waived                          6      16, 18, 61, 64, 68, 72
 ==============================  =====  ==========================================
 
 Rows 44 to 47 lay in the FRER unit with the event queue and left the table
-with their files. Rows 66 to 69 lie in the FRER verdict stages, rows 70, 71
-and 73 in the rest of the FRER unit and rows 74 to 77 in its counter
-pipeline. Row 76, a wrong reset value of the write-back buffer occupancy,
-survived its first run, and the counter testbench now checks both occupancies
-in reset. Rows 68, 69 and 73 survive their tests. Row 73 runs a copy loop of the count-request
+with their files. Rows 66 to 69 lie in the FRER verdict stages, rows 70 to 73
+in the rest of the FRER unit and rows 74 to 77 in its counter pipeline. Row
+76, a wrong reset value of the write-back buffer occupancy, survived its first
+run, and the counter testbench now checks both occupancies in reset. Rows 68,
+69, 72 and 73 survive their tests. Row 73 runs a copy loop of the count-request
 pipeline one stage past its end, and is proved. Row 69 adds a loop pass past
 the last position, whose writes lie beyond their vectors and whose reads are
 unknown, so the simulator skips it. It is proved with depth
@@ -1007,13 +1007,13 @@ the chain's ``lost`` and ``beyond`` equal, for the reason given above. On a
 copy with a planted difference (the row's loop started at position 1 instead
 of 0) the run of row 69 fails. Row 68 sets the row offsets of the command
 positions, which only a row builder reads, behind a passed bit that is always
-zero for a command position. It is unreachable, but its run did not finish
-within its limit. Row 72, which set bits 14 and 15 of a lookup result that no
-index reached, left the table because those bits were removed from the design
-as dead logic. The lookup results now hold one entry per lookup and are
-selected one-hot, so the default that held the row's line is gone.
+zero for a command position. Row 72 sets bits 14 and 15 of a lookup result
+that no index reaches. Both are unreachable, but neither run finished within
+its limit. Removing those two bits as dead logic, with results of one entry
+per lookup selected one-hot, removed row 72's line, but synthesis of the unit
+then missed the period, so the change was not kept.
 
-Five rows stay waived, which is three more than the requirements allow. Rows
+Six rows stay waived, which is four more than the requirements allow. Rows
 61 and 64 are equal only under a rule of the unit that feeds them. The gate
 mirror relies on a START entry ahead of every END after a core reset (row
 61), and the record builder relies on the parser result at every END (row
