@@ -1073,6 +1073,12 @@ shared by both versions. Nets named in the unmatched column are not paired and
 are proved inside the logic that reads them. A register whose input is a
 constant is taken as that constant. A run that takes longer than 900 s fails.
 
+Depth ``induct-slang`` runs the third method on copies read by the slang
+frontend. Yosys's own frontend turns a write beyond a vector into a write to
+an undefined constant, and then returns the written value wherever the same
+block reads an undefined bit, which the simulator never does. The slang
+frontend drops such a write and reads an unknown, as the simulator does.
+
 In the second and third methods, undefined values, such as a read beyond an
 array, are taken as zero in both versions.
 
@@ -1082,8 +1088,8 @@ The following table gives the state of the rows.
 State                           Rows   Rows by number
 ==============================  =====  ==========================================
 killed by their test            61
-proved equivalent               6      34, 35, 55, 61, 64, 73
-waived                          5      16, 18, 68, 69, 72
+proved equivalent               7      34, 35, 55, 61, 64, 69, 73
+waived                          4      16, 18, 68, 72
 ==============================  =====  ==========================================
 
 Rows 44 to 47 lay in the FRER unit with the event queue and left the table
@@ -1091,15 +1097,20 @@ with their files. Rows 66 to 69 lie in the FRER verdict stages, rows 70 to 73
 in the rest of the FRER unit and rows 74 to 77 in its counter pipeline. Row
 76, a wrong reset value of the write-back buffer occupancy, survived its first
 run, and the counter testbench now checks both occupancies in reset. Rows 68,
-69, 72 and 73 survive their tests. Row 73 runs a copy loop of the
-count-request pipeline one stage past its end, and is proved. Row 68 sets the
-row offsets of the command positions, which only a row builder reads, behind a
-passed bit that is always zero for a command position. Row 72 sets bits of a
-lookup result that no index reaches. Both are unreachable, but neither run
-finished within its limit. Row 69 adds a loop pass past the last position,
-whose reads lie outside their vectors. The simulator reads them as unknown and
-skips the pass, but the equivalence run could not prove two outputs of the
-chain (``lost`` and ``beyond``) equal, so the row is not proved.
+69, 72 and 73 survive their tests. Row 73 runs a copy loop of the count-request
+pipeline one stage past its end, and is proved. Row 69 adds a loop pass past
+the last position, whose writes lie beyond their vectors and whose reads are
+unknown, so the simulator skips it. It is proved with depth
+``induct-slang``. Read by Yosys's own frontend, the same run could not prove
+the chain's ``lost`` and ``beyond`` equal, for the reason given above. On a
+copy with a planted difference (the row's loop started at position 1 instead
+of 0) the run of row 69 fails. Row 68 sets the row offsets of the command
+positions, which only a row builder reads, behind a passed bit that is always
+zero for a command position. Row 72 sets bits 14 and 15 of a lookup result
+that no index reaches. Both are unreachable, but neither run finished within
+its limit. Removing those two bits as dead logic, with results of one entry
+per lookup selected one-hot, removed row 72's line, but synthesis of the unit
+then missed the period, so the change was not kept.
 
 Rows 61 and 64 are equal only under a rule of the unit that feeds them. Row
 61 gives the held fields of the gate mirror a wrong value after a core reset,
@@ -1114,13 +1125,16 @@ The receive FIFO's order comes from the bounded ``async_fifo-fifo_order``, and
 that the FIFO never refuses the first START after it opens rests on the core
 reading in every cycle out of reset and is not proved.
 
-Five rows stay waived, which is three more than the requirements allow. Row 16
+Four rows stay waived, which is two more than the requirements allow. Row 16
 needs the line pool rules of the record builder, which hold at the rates of
 the receive stream. The record builder checker asserts them in every test
 that binds it (``a_pool_begin``, ``a_pool_word``), but no proof covers them,
 and no legal stimulus breaks them, so no test can kill the row. Row 18
 defaults payload bits that no operation kind of the record copier reads, and
-its equivalence runs did not finish. ``waivers.txt`` gives each row's runs.
+its equivalence runs did not finish. Rows 68 and 72 change logic of the FRER
+unit that nothing reads (the row offsets of positions whose passed bit is
+never set, and two lead bits above the lookup count), and their net-by-net
+runs did not finish. ``waivers.txt`` gives each row's runs.
 
 2.6 Coverage
 ------------

@@ -12,7 +12,7 @@ memory_map
 cd rmw_serial
 connect -set u_frer.u_rows.m_walk 1'0
 cd ..
-cutpoint w:u_frer.u_verdict.m_wr_row w:u_frer.u_verdict.m_wr_tmo w:u_frer.u_verdict.m_wr_tmo_before
+cutpoint w:u_frer.u_verdict.m_wr_row w:u_frer.u_verdict.m_wr_tmo
 opt -fast
 
 [files]

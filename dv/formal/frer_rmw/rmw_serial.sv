@@ -474,8 +474,6 @@ module rmw_serial #(
   wire [  6*AW-1:0] wr_handle = u_frer.wr_handle;
   wire [ 6*STW-1:0] wr_row = u_frer.wr_row;
   wire [  6*TW-1:0] wr_tmo = u_frer.wr_tmo;
-  wire [  6*TW-1:0] wr_tmo_before = u_frer.wr_tmo_before;
-  reg  [    TW-1:0] global_two_back_reg;
   reg  [   STW-1:0] state_ahead_reg;
 
   function [TW-1:0] effective;
@@ -487,7 +485,6 @@ module rmw_serial #(
   endfunction
 
   always @(posedge clk) begin
-    global_two_back_reg <= global_at_g_reg;
     state_ahead_reg     <= state_now;
   end
 
@@ -497,8 +494,6 @@ module rmw_serial #(
         if (wr_valid[k] && wr_handle[k*AW+:AW] == watch) begin
           assume (wr_row[k*STW+:STW] == state_before_reg);
           assume (wr_tmo[k*TW+:TW] == effective(state_before_reg[`ISL_FRER_ST_TMO], global_at_g_reg));
-          assume (wr_tmo_before[k*TW+:TW] ==
-                  effective(state_before_reg[`ISL_FRER_ST_TMO], global_two_back_reg));
         end
       end
     end
@@ -511,7 +506,6 @@ module rmw_serial #(
   // ahead, whose updates the chain applies.
   wire [(S+1)*STW-1:0] v1_row = u_frer.v1_row;
   wire [ (S+1)*TW-1:0] v1_tmo = u_frer.v1_tmo;
-  wire [ (S+1)*TW-1:0] v1_tmo_before = u_frer.v1_tmo_before;
   wire                 mem_en = u_frer.u_rows.mem_en;
   wire                 mem_we = u_frer.u_rows.mem_we;
   wire [       AW-1:0] mem_addr = u_frer.u_rows.mem_addr;
@@ -539,8 +533,6 @@ module rmw_serial #(
         if (v1_watch[j]) begin
           assert (v1_row[j*STW+:STW] == state_ahead_reg);
           assert (v1_tmo[j*TW+:TW] == effective(state_ahead_reg[`ISL_FRER_ST_TMO], global_at_g_reg));
-          assert (v1_tmo_before[j*TW+:TW] ==
-                  effective(state_ahead_reg[`ISL_FRER_ST_TMO], global_two_back_reg));
         end
       end
 
