@@ -436,10 +436,11 @@ module isl_capture_packer (
   // =========================================================================
   // Error recovery
   // =========================================================================
+  wire err_any;
   wire [CW-1:0] err_records;
   wire [CW-1:0] err_octets;
-  wire [CW-1:0] err_own_records;
-  wire [CW-1:0] err_own_octets;
+  wire [CW-1:0] err_new_records;
+  wire [CW-1:0] err_new_octets;
   wire err_outstanding;
   wire [NSW-1:0] closed_first;
   wire [NSW-1:0] err_first = err_outstanding ? closed_first : buf_first_reg;
@@ -473,10 +474,11 @@ module isl_capture_packer (
       .error_start     (err_start),
       .open_tag        (open_tag),
       .full            (nb_full),
+      .lost_any        (err_any),
       .lost_records    (err_records),
       .lost_octets     (err_octets),
-      .lost_own_records(err_own_records),
-      .lost_own_octets (err_own_octets),
+      .lost_new_records(err_new_records),
+      .lost_new_octets (err_new_octets),
       .lost_closed     (err_outstanding),
       .lost_first      (closed_first)
   );
@@ -590,7 +592,7 @@ module isl_capture_packer (
         err_reg         <= 1'b1;
         used_reg        <= {USEW{1'b0}};
         buf_records_reg <= {CW{1'b0}};
-        if (err_records != {CW{1'b0}}) begin
+        if (err_any) begin
           mk_count_reg  <= mk_count_reg + err_records;
           mk_octets_reg <= mk_octets_reg + err_octets;
           mk_source_reg <= `ISL_DROP_DMA_ERROR;
@@ -667,9 +669,7 @@ module isl_capture_packer (
   // The records that the packer's own markers count are in the drop
   // counters already, so an error adds only the rest of what it loses.
   wire drop_counted = act_go && action == ACT_DROP;
-  wire err_counted = err_start && err_records != {CW{1'b0}};
-  wire [CW-1:0] err_new_records = err_records - err_own_records;
-  wire [CW-1:0] err_new_octets = err_octets - err_own_octets;
+  wire err_counted = err_start && err_any;
   wire [CW-1:0] drops_add = err_counted ? err_new_records : {{(CW - 1) {1'b0}}, drop_counted};
   wire [CW-1:0] drop_octets_add = err_counted ? err_new_octets : (drop_counted ? drop_octets : {CW{1'b0}});
   wire [CW-1:0] lost_octets = trig_lost ? `ISL_PK_MARKER_OCTETS : {CW{1'b0}};

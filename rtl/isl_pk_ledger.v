@@ -26,10 +26,11 @@ module isl_pk_ledger (
     // status
     output wire [`ISL_PK_BUF_TAG_W-1:0] open_tag,
     output wire                         full,
+    output wire                         lost_any,
     output wire [       `ISL_CNT_W-1:0] lost_records,
     output wire [       `ISL_CNT_W-1:0] lost_octets,
-    output wire [       `ISL_CNT_W-1:0] lost_own_records,
-    output wire [       `ISL_CNT_W-1:0] lost_own_octets,
+    output wire [       `ISL_CNT_W-1:0] lost_new_records,
+    output wire [       `ISL_CNT_W-1:0] lost_new_octets,
     output wire                         lost_closed,
     output wire [        `ISL_NS_W-1:0] lost_first
 );
@@ -49,24 +50,32 @@ module isl_pk_ledger (
   // record as one record of its octets, and every drop marker as the records
   // and octets it counts. What the packer's own markers count is also kept
   // apart, because those records are in the drop counters already.
-  reg  [2*CW-1:0] weight_mem                            [0:NB-1];
-  reg  [2*CW-1:0] own_mem                               [0:NB-1];
-  reg  [ NSW-1:0] first_mem                             [0:NB-1];
+  reg  [2*CW-1:0] weight_mem                          [0:NB-1];
+  reg  [2*CW-1:0] own_mem                             [0:NB-1];
+  reg  [ NSW-1:0] first_mem                           [0:NB-1];
   reg  [    AW:0] wr_reg;
   reg  [    AW:0] rd_reg;
+  reg  [    AW:0] rd_next_reg;
 
-  reg  [  CW-1:0] out_records_reg;
-  reg  [  CW-1:0] out_octets_reg;
-  reg  [  CW-1:0] out_own_records_reg;
-  reg  [  CW-1:0] out_own_octets_reg;
+  // The sums cover the open buffer and every closed one not yet done. The
+  // new sums leave out what the packer's own markers count.
+  reg  [  CW-1:0] total_records_reg;
+  reg  [  CW-1:0] total_octets_reg;
+  reg  [  CW-1:0] total_new_records_reg;
+  reg  [  CW-1:0] total_new_octets_reg;
+
+  // copy of the oldest closed entry
+  reg  [2*CW-1:0] head_weight_reg;
+  reg  [2*CW-1:0] head_new_reg;
 
   reg  [  CW-1:0] open_records_reg;
   reg  [  CW-1:0] open_octets_reg;
   reg  [  CW-1:0] open_own_records_reg;
   reg  [  CW-1:0] open_own_octets_reg;
 
+  wire [  AW-1:0] wr_index = wr_reg[AW-1:0];
   wire [  AW-1:0] rd_index = rd_reg[AW-1:0];
-  wire [  AW-1:0] rd_next_index = rd_reg[AW-1:0] + 1'b1;
+  wire [  AW-1:0] rd_next_index = rd_next_reg[AW-1:0];
   wire [  AW-1:0] kept_index = s_kept_tag[AW-1:0];
 
   wire            empty = (wr_reg == rd_reg);
@@ -76,43 +85,99 @@ module isl_pk_ledger (
   assign open_tag = wr_reg;
 
   // =========================================================================
-  // Reports and pops
+  // Reports and places
   // =========================================================================
   // A report for the open buffer can meet its close, and then goes into the
   // entry the close writes. A buffer is reported done only after the copier
   // has passed its close, so no report meets the pop of its own entry.
-  wire            kept_open = s_kept_valid && (s_kept_tag == wr_reg);
-  wire            kept_closed = s_kept_valid && !kept_open;
-  wire [  CW-1:0] kept_open_records = kept_open ? s_kept_records : {CW{1'b0}};
-  wire [  CW-1:0] kept_open_octets = kept_open ? s_kept_octets : {CW{1'b0}};
-  wire [  CW-1:0] kept_closed_records = kept_closed ? s_kept_records : {CW{1'b0}};
-  wire [  CW-1:0] kept_closed_octets = kept_closed ? s_kept_octets : {CW{1'b0}};
+  wire kept_open = s_kept_valid && (s_kept_tag == wr_reg);
+  wire kept_closed = s_kept_valid && !kept_open;
+  wire [CW-1:0] kept_records = s_kept_valid ? s_kept_records : {CW{1'b0}};
+  wire [CW-1:0] kept_octets = s_kept_valid ? s_kept_octets : {CW{1'b0}};
+  wire [CW-1:0] kept_open_records = kept_open ? s_kept_records : {CW{1'b0}};
+  wire [CW-1:0] kept_open_octets = kept_open ? s_kept_octets : {CW{1'b0}};
 
-  wire [  CW-1:0] place_own_records = place_own ? place_records : {CW{1'b0}};
-  wire [  CW-1:0] place_own_octets = place_own ? place_octets : {CW{1'b0}};
-  wire [  CW-1:0] open_records = open_records_reg + kept_open_records;
-  wire [  CW-1:0] open_octets = open_octets_reg + kept_open_octets;
+  wire place_open = place_valid && !close_valid;
+  wire place_new = place_open && !place_own;
+  wire [CW-1:0] place_open_records = place_open ? place_records : {CW{1'b0}};
+  wire [CW-1:0] place_open_octets = place_open ? place_octets : {CW{1'b0}};
+  wire [CW-1:0] place_new_records = place_new ? place_records : {CW{1'b0}};
+  wire [CW-1:0] place_new_octets = place_new ? place_octets : {CW{1'b0}};
+  wire [CW-1:0] place_own_records = place_own ? place_records : {CW{1'b0}};
+  wire [CW-1:0] place_own_octets = place_own ? place_octets : {CW{1'b0}};
 
-  wire [2*CW-1:0] head_weight = weight_mem[rd_index];
-  wire [2*CW-1:0] head_own = own_mem[rd_index];
-  wire [  CW-1:0] pop_records = done_pop ? head_weight[CW-1:0] : {CW{1'b0}};
-  wire [  CW-1:0] pop_octets = done_pop ? head_weight[2*CW-1:CW] : {CW{1'b0}};
-  wire [  CW-1:0] pop_own_records = done_pop ? head_own[CW-1:0] : {CW{1'b0}};
-  wire [  CW-1:0] pop_own_octets = done_pop ? head_own[2*CW-1:CW] : {CW{1'b0}};
+  wire [CW-1:0] open_records = open_records_reg + kept_open_records;
+  wire [CW-1:0] open_octets = open_octets_reg + kept_open_octets;
+  wire [2*CW-1:0] close_weight = {open_octets, open_records};
+  wire [2*CW-1:0] close_new = {
+    open_octets - open_own_octets_reg, open_records - open_own_records_reg
+  };
 
-  wire [  CW-1:0] out_records_now = out_records_reg - pop_records;
-  wire [  CW-1:0] out_octets_now = out_octets_reg - pop_octets;
-  wire [  CW-1:0] out_own_records_now = out_own_records_reg - pop_own_records;
-  wire [  CW-1:0] out_own_octets_now = out_own_octets_reg - pop_own_octets;
+  // =========================================================================
+  // Head entry
+  // =========================================================================
+  // The oldest entry is kept in flops, which takes the 64-way read out of the
+  // pop's path to the error counts. The copy follows every write of the
+  // entry that is the head in the next cycle, and holds no meaning while the
+  // ledger is empty, because the close that ends that state writes the head.
+  wire [AW-1:0] head_index_next = done_pop ? rd_next_index : rd_index;
+  wire [2*CW-1:0] next_weight = weight_mem[rd_next_index];
+  wire [2*CW-1:0] next_own = own_mem[rd_next_index];
+  wire [2*CW-1:0] next_new = {
+    next_weight[2*CW-1:CW] - next_own[2*CW-1:CW], next_weight[CW-1:0] - next_own[CW-1:0]
+  };
+
+  wire [2*CW-1:0] head_weight_kept = done_pop ? next_weight : head_weight_reg;
+  wire [2*CW-1:0] head_new_kept = done_pop ? next_new : head_new_reg;
+  wire head_closed = close_valid && (wr_index == head_index_next);
+  wire head_reported = kept_closed && (kept_index == head_index_next);
+
+  reg [2*CW-1:0] head_weight_next;
+  reg [2*CW-1:0] head_new_next;
+
+  always @(*) begin
+    if (head_reported) begin
+      head_weight_next = {
+        head_weight_kept[2*CW-1:CW] + s_kept_octets, head_weight_kept[CW-1:0] + s_kept_records
+      };
+      head_new_next = {
+        head_new_kept[2*CW-1:CW] + s_kept_octets, head_new_kept[CW-1:0] + s_kept_records
+      };
+    end else if (head_closed) begin
+      head_weight_next = close_weight;
+      head_new_next    = close_new;
+    end else begin
+      head_weight_next = head_weight_kept;
+      head_new_next    = head_new_kept;
+    end
+  end
+
+  // =========================================================================
+  // Counts of an error
+  // =========================================================================
+  // An error loses the sums less the buffer done in the same cycle. A report
+  // must not arrive with the error, and is not counted here.
+  wire [CW-1:0] pop_records = done_pop ? head_weight_reg[CW-1:0] : {CW{1'b0}};
+  wire [CW-1:0] pop_octets = done_pop ? head_weight_reg[2*CW-1:CW] : {CW{1'b0}};
+  wire [CW-1:0] pop_new_records = done_pop ? head_new_reg[CW-1:0] : {CW{1'b0}};
+  wire [CW-1:0] pop_new_octets = done_pop ? head_new_reg[2*CW-1:CW] : {CW{1'b0}};
+
+  assign lost_any         = (total_records_reg != pop_records);
+  assign lost_records     = total_records_reg - pop_records;
+  assign lost_octets      = total_octets_reg - pop_octets;
+  assign lost_new_records = total_new_records_reg - pop_new_records;
+  assign lost_new_octets  = total_new_octets_reg - pop_new_octets;
+  assign lost_closed      = !empty && !(done_pop && (wr_reg == rd_next_reg));
+  assign lost_first       = done_pop ? first_mem[rd_next_index] : first_mem[rd_index];
 
   // =========================================================================
   // Table update
   // =========================================================================
   always @(posedge clk) begin
     if (close_valid) begin
-      weight_mem[wr_reg[AW-1:0]] <= {open_octets, open_records};
-      own_mem[wr_reg[AW-1:0]]    <= {open_own_octets_reg, open_own_records_reg};
-      first_mem[wr_reg[AW-1:0]]  <= close_first;
+      weight_mem[wr_index] <= close_weight;
+      own_mem[wr_index]    <= {open_own_octets_reg, open_own_records_reg};
+      first_mem[wr_index]  <= close_first;
     end
     if (kept_closed) begin
       weight_mem[kept_index] <= {
@@ -123,44 +188,47 @@ module isl_pk_ledger (
   end
 
   always @(posedge clk) begin
+    head_weight_reg <= head_weight_next;
+    head_new_reg    <= head_new_next;
+  end
+
+  always @(posedge clk) begin
     if (!rst_n) begin
-      wr_reg <= {(AW + 1) {1'b0}};
-      rd_reg <= {(AW + 1) {1'b0}};
+      wr_reg      <= {(AW + 1) {1'b0}};
+      rd_reg      <= {(AW + 1) {1'b0}};
+      rd_next_reg <= {{AW{1'b0}}, 1'b1};
     end else if (error_start) begin
-      rd_reg <= wr_reg;
+      rd_reg      <= wr_reg;
+      rd_next_reg <= wr_reg + 1'b1;
     end else begin
       if (close_valid) begin
         wr_reg <= wr_reg + 1'b1;
       end
       if (done_pop) begin
-        rd_reg <= rd_reg + 1'b1;
+        rd_reg      <= rd_next_reg;
+        rd_next_reg <= rd_next_reg + 1'b1;
       end
     end
   end
 
+  // =========================================================================
+  // Sums
+  // =========================================================================
   always @(posedge clk) begin
     if (!rst_n || error_start) begin
-      out_records_reg      <= {CW{1'b0}};
-      out_octets_reg       <= {CW{1'b0}};
-      out_own_records_reg  <= {CW{1'b0}};
-      out_own_octets_reg   <= {CW{1'b0}};
-      open_records_reg     <= {CW{1'b0}};
-      open_octets_reg      <= {CW{1'b0}};
-      open_own_records_reg <= {CW{1'b0}};
-      open_own_octets_reg  <= {CW{1'b0}};
+      total_records_reg     <= {CW{1'b0}};
+      total_octets_reg      <= {CW{1'b0}};
+      total_new_records_reg <= {CW{1'b0}};
+      total_new_octets_reg  <= {CW{1'b0}};
+      open_records_reg      <= {CW{1'b0}};
+      open_octets_reg       <= {CW{1'b0}};
+      open_own_records_reg  <= {CW{1'b0}};
+      open_own_octets_reg   <= {CW{1'b0}};
     end else begin
-      // closed buffers
-      if (close_valid) begin
-        out_records_reg     <= out_records_now + kept_closed_records + open_records;
-        out_octets_reg      <= out_octets_now + kept_closed_octets + open_octets;
-        out_own_records_reg <= out_own_records_now + open_own_records_reg;
-        out_own_octets_reg  <= out_own_octets_now + open_own_octets_reg;
-      end else begin
-        out_records_reg     <= out_records_now + kept_closed_records;
-        out_octets_reg      <= out_octets_now + kept_closed_octets;
-        out_own_records_reg <= out_own_records_now;
-        out_own_octets_reg  <= out_own_octets_now;
-      end
+      total_records_reg     <= lost_records + kept_records + place_open_records;
+      total_octets_reg      <= lost_octets + kept_octets + place_open_octets;
+      total_new_records_reg <= lost_new_records + kept_records + place_new_records;
+      total_new_octets_reg  <= lost_new_octets + kept_octets + place_new_octets;
 
       // open buffer
       if (close_valid) begin
@@ -179,15 +247,5 @@ module isl_pk_ledger (
       end
     end
   end
-
-  // =========================================================================
-  // Counts of an error
-  // =========================================================================
-  assign lost_records     = out_records_now + open_records;
-  assign lost_octets      = out_octets_now + open_octets;
-  assign lost_own_records = out_own_records_now + open_own_records_reg;
-  assign lost_own_octets  = out_own_octets_now + open_own_octets_reg;
-  assign lost_closed      = !empty && !(done_pop && (wr_reg == rd_reg + 1'b1));
-  assign lost_first       = done_pop ? first_mem[rd_next_index] : first_mem[rd_index];
 
 endmodule
