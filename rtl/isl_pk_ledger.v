@@ -57,21 +57,23 @@ module isl_pk_ledger (
   reg  [    AW:0] rd_reg;
   reg  [    AW:0] rd_next_reg;
 
-  // The sums cover the open buffer and every closed one not yet done. The
-  // new sums leave out what the packer's own markers count.
-  reg  [  CW-1:0] total_records_reg;
-  reg  [  CW-1:0] total_octets_reg;
-  reg  [  CW-1:0] total_new_records_reg;
-  reg  [  CW-1:0] total_new_octets_reg;
+  // Sums over the closed buffers not yet done, in full and less what the
+  // packer's own markers count
+  reg  [  CW-1:0] closed_records_reg;
+  reg  [  CW-1:0] closed_octets_reg;
+  reg  [  CW-1:0] closed_new_records_reg;
+  reg  [  CW-1:0] closed_new_octets_reg;
 
   // copy of the oldest closed entry
   reg  [2*CW-1:0] head_weight_reg;
-  reg  [2*CW-1:0] head_new_reg;
+  reg  [2*CW-1:0] head_own_reg;
 
   reg  [  CW-1:0] open_records_reg;
   reg  [  CW-1:0] open_octets_reg;
   reg  [  CW-1:0] open_own_records_reg;
   reg  [  CW-1:0] open_own_octets_reg;
+  reg  [  CW-1:0] open_new_records_reg;
+  reg  [  CW-1:0] open_new_octets_reg;
 
   wire [  AW-1:0] wr_index = wr_reg[AW-1:0];
   wire [  AW-1:0] rd_index = rd_reg[AW-1:0];
@@ -85,33 +87,39 @@ module isl_pk_ledger (
   assign open_tag = wr_reg;
 
   // =========================================================================
-  // Reports and places
+  // Reports and closes
   // =========================================================================
   // A report for the open buffer can meet its close, and then goes into the
   // entry the close writes. A buffer is reported done only after the copier
   // has passed its close, so no report meets the pop of its own entry.
   wire kept_open = s_kept_valid && (s_kept_tag == wr_reg);
   wire kept_closed = s_kept_valid && !kept_open;
-  wire [CW-1:0] kept_records = s_kept_valid ? s_kept_records : {CW{1'b0}};
-  wire [CW-1:0] kept_octets = s_kept_valid ? s_kept_octets : {CW{1'b0}};
   wire [CW-1:0] kept_open_records = kept_open ? s_kept_records : {CW{1'b0}};
   wire [CW-1:0] kept_open_octets = kept_open ? s_kept_octets : {CW{1'b0}};
+  wire kept_to_closed = kept_closed || (kept_open && close_valid);
+  wire [CW-1:0] kept_closed_records = kept_to_closed ? s_kept_records : {CW{1'b0}};
+  wire [CW-1:0] kept_closed_octets = kept_to_closed ? s_kept_octets : {CW{1'b0}};
+  wire [2*CW-1:0] kept_weight = {
+    weight_mem[kept_index][2*CW-1:CW] + s_kept_octets,
+    weight_mem[kept_index][CW-1:0] + s_kept_records
+  };
 
-  wire place_open = place_valid && !close_valid;
-  wire place_new = place_open && !place_own;
-  wire [CW-1:0] place_open_records = place_open ? place_records : {CW{1'b0}};
-  wire [CW-1:0] place_open_octets = place_open ? place_octets : {CW{1'b0}};
-  wire [CW-1:0] place_new_records = place_new ? place_records : {CW{1'b0}};
-  wire [CW-1:0] place_new_octets = place_new ? place_octets : {CW{1'b0}};
   wire [CW-1:0] place_own_records = place_own ? place_records : {CW{1'b0}};
   wire [CW-1:0] place_own_octets = place_own ? place_octets : {CW{1'b0}};
+  wire [CW-1:0] place_new_records = place_own ? {CW{1'b0}} : place_records;
+  wire [CW-1:0] place_new_octets = place_own ? {CW{1'b0}} : place_octets;
 
   wire [CW-1:0] open_records = open_records_reg + kept_open_records;
   wire [CW-1:0] open_octets = open_octets_reg + kept_open_octets;
+  wire [CW-1:0] open_new_records = open_new_records_reg + kept_open_records;
+  wire [CW-1:0] open_new_octets = open_new_octets_reg + kept_open_octets;
   wire [2*CW-1:0] close_weight = {open_octets, open_records};
-  wire [2*CW-1:0] close_new = {
-    open_octets - open_own_octets_reg, open_records - open_own_records_reg
-  };
+  wire [2*CW-1:0] close_own = {open_own_octets_reg, open_own_records_reg};
+
+  wire [CW-1:0] close_records = close_valid ? open_records_reg : {CW{1'b0}};
+  wire [CW-1:0] close_octets = close_valid ? open_octets_reg : {CW{1'b0}};
+  wire [CW-1:0] close_new_records = close_valid ? open_new_records_reg : {CW{1'b0}};
+  wire [CW-1:0] close_new_octets = close_valid ? open_new_octets_reg : {CW{1'b0}};
 
   // =========================================================================
   // Head entry
@@ -121,34 +129,29 @@ module isl_pk_ledger (
   // entry that is the head in the next cycle, and holds no meaning while the
   // ledger is empty, because the close that ends that state writes the head.
   wire [AW-1:0] head_index_next = done_pop ? rd_next_index : rd_index;
-  wire [2*CW-1:0] next_weight = weight_mem[rd_next_index];
-  wire [2*CW-1:0] next_own = own_mem[rd_next_index];
-  wire [2*CW-1:0] next_new = {
-    next_weight[2*CW-1:CW] - next_own[2*CW-1:CW], next_weight[CW-1:0] - next_own[CW-1:0]
-  };
-
-  wire [2*CW-1:0] head_weight_kept = done_pop ? next_weight : head_weight_reg;
-  wire [2*CW-1:0] head_new_kept = done_pop ? next_new : head_new_reg;
   wire head_closed = close_valid && (wr_index == head_index_next);
   wire head_reported = kept_closed && (kept_index == head_index_next);
 
   reg [2*CW-1:0] head_weight_next;
-  reg [2*CW-1:0] head_new_next;
+  reg [2*CW-1:0] head_own_next;
 
   always @(*) begin
     if (head_reported) begin
-      head_weight_next = {
-        head_weight_kept[2*CW-1:CW] + s_kept_octets, head_weight_kept[CW-1:0] + s_kept_records
-      };
-      head_new_next = {
-        head_new_kept[2*CW-1:CW] + s_kept_octets, head_new_kept[CW-1:0] + s_kept_records
-      };
+      head_weight_next = kept_weight;
     end else if (head_closed) begin
       head_weight_next = close_weight;
-      head_new_next    = close_new;
+    end else if (done_pop) begin
+      head_weight_next = weight_mem[rd_next_index];
     end else begin
-      head_weight_next = head_weight_kept;
-      head_new_next    = head_new_kept;
+      head_weight_next = head_weight_reg;
+    end
+
+    if (head_closed) begin
+      head_own_next = close_own;
+    end else if (done_pop) begin
+      head_own_next = own_mem[rd_next_index];
+    end else begin
+      head_own_next = head_own_reg;
     end
   end
 
@@ -159,14 +162,19 @@ module isl_pk_ledger (
   // must not arrive with the error, and is not counted here.
   wire [CW-1:0] pop_records = done_pop ? head_weight_reg[CW-1:0] : {CW{1'b0}};
   wire [CW-1:0] pop_octets = done_pop ? head_weight_reg[2*CW-1:CW] : {CW{1'b0}};
-  wire [CW-1:0] pop_new_records = done_pop ? head_new_reg[CW-1:0] : {CW{1'b0}};
-  wire [CW-1:0] pop_new_octets = done_pop ? head_new_reg[2*CW-1:CW] : {CW{1'b0}};
+  wire [CW-1:0] pop_own_records = done_pop ? head_own_reg[CW-1:0] : {CW{1'b0}};
+  wire [CW-1:0] pop_own_octets = done_pop ? head_own_reg[2*CW-1:CW] : {CW{1'b0}};
 
-  assign lost_any         = (total_records_reg != pop_records);
-  assign lost_records     = total_records_reg - pop_records;
-  assign lost_octets      = total_octets_reg - pop_octets;
-  assign lost_new_records = total_new_records_reg - pop_new_records;
-  assign lost_new_octets  = total_new_octets_reg - pop_new_octets;
+  wire [CW-1:0] closed_records = closed_records_reg - pop_records;
+  wire [CW-1:0] closed_octets = closed_octets_reg - pop_octets;
+  wire [CW-1:0] closed_new_records = closed_new_records_reg - pop_records + pop_own_records;
+  wire [CW-1:0] closed_new_octets = closed_new_octets_reg - pop_octets + pop_own_octets;
+
+  assign lost_records     = closed_records + open_records_reg;
+  assign lost_octets      = closed_octets + open_octets_reg;
+  assign lost_any         = (lost_records != {CW{1'b0}});
+  assign lost_new_records = closed_new_records + open_new_records_reg;
+  assign lost_new_octets  = closed_new_octets + open_new_octets_reg;
   assign lost_closed      = !empty && !(done_pop && (wr_reg == rd_next_reg));
   assign lost_first       = done_pop ? first_mem[rd_next_index] : first_mem[rd_index];
 
@@ -176,20 +184,17 @@ module isl_pk_ledger (
   always @(posedge clk) begin
     if (close_valid) begin
       weight_mem[wr_index] <= close_weight;
-      own_mem[wr_index]    <= {open_own_octets_reg, open_own_records_reg};
+      own_mem[wr_index]    <= close_own;
       first_mem[wr_index]  <= close_first;
     end
     if (kept_closed) begin
-      weight_mem[kept_index] <= {
-        weight_mem[kept_index][2*CW-1:CW] + s_kept_octets,
-        weight_mem[kept_index][CW-1:0] + s_kept_records
-      };
+      weight_mem[kept_index] <= kept_weight;
     end
   end
 
   always @(posedge clk) begin
     head_weight_reg <= head_weight_next;
-    head_new_reg    <= head_new_next;
+    head_own_reg    <= head_own_next;
   end
 
   always @(posedge clk) begin
@@ -216,19 +221,21 @@ module isl_pk_ledger (
   // =========================================================================
   always @(posedge clk) begin
     if (!rst_n || error_start) begin
-      total_records_reg     <= {CW{1'b0}};
-      total_octets_reg      <= {CW{1'b0}};
-      total_new_records_reg <= {CW{1'b0}};
-      total_new_octets_reg  <= {CW{1'b0}};
-      open_records_reg      <= {CW{1'b0}};
-      open_octets_reg       <= {CW{1'b0}};
-      open_own_records_reg  <= {CW{1'b0}};
-      open_own_octets_reg   <= {CW{1'b0}};
+      closed_records_reg     <= {CW{1'b0}};
+      closed_octets_reg      <= {CW{1'b0}};
+      closed_new_records_reg <= {CW{1'b0}};
+      closed_new_octets_reg  <= {CW{1'b0}};
+      open_records_reg       <= {CW{1'b0}};
+      open_octets_reg        <= {CW{1'b0}};
+      open_own_records_reg   <= {CW{1'b0}};
+      open_own_octets_reg    <= {CW{1'b0}};
+      open_new_records_reg   <= {CW{1'b0}};
+      open_new_octets_reg    <= {CW{1'b0}};
     end else begin
-      total_records_reg     <= lost_records + kept_records + place_open_records;
-      total_octets_reg      <= lost_octets + kept_octets + place_open_octets;
-      total_new_records_reg <= lost_new_records + kept_records + place_new_records;
-      total_new_octets_reg  <= lost_new_octets + kept_octets + place_new_octets;
+      closed_records_reg     <= closed_records + close_records + kept_closed_records;
+      closed_octets_reg      <= closed_octets + close_octets + kept_closed_octets;
+      closed_new_records_reg <= closed_new_records + close_new_records + kept_closed_records;
+      closed_new_octets_reg  <= closed_new_octets + close_new_octets + kept_closed_octets;
 
       // open buffer
       if (close_valid) begin
@@ -236,14 +243,20 @@ module isl_pk_ledger (
         open_octets_reg      <= {CW{1'b0}};
         open_own_records_reg <= {CW{1'b0}};
         open_own_octets_reg  <= {CW{1'b0}};
+        open_new_records_reg <= {CW{1'b0}};
+        open_new_octets_reg  <= {CW{1'b0}};
       end else if (place_valid) begin
         open_records_reg     <= open_records + place_records;
         open_octets_reg      <= open_octets + place_octets;
         open_own_records_reg <= open_own_records_reg + place_own_records;
         open_own_octets_reg  <= open_own_octets_reg + place_own_octets;
+        open_new_records_reg <= open_new_records + place_new_records;
+        open_new_octets_reg  <= open_new_octets + place_new_octets;
       end else begin
-        open_records_reg <= open_records;
-        open_octets_reg  <= open_octets;
+        open_records_reg     <= open_records;
+        open_octets_reg      <= open_octets;
+        open_new_records_reg <= open_new_records;
+        open_new_octets_reg  <= open_new_octets;
       end
     end
   end

@@ -268,16 +268,13 @@ module isl_capture_packer_checker (
     a_head_copy :
     assert property (@(posedge clk) disable iff (!rst_n)
         !u_ledger.empty |-> u_ledger.head_weight_reg == u_ledger.weight_mem[u_ledger.rd_index]
-        && u_ledger.head_new_reg[31:0] ==
-           32'(u_ledger.weight_mem[u_ledger.rd_index][31:0] - u_ledger.own_mem[u_ledger.rd_index][31:0])
-        && u_ledger.head_new_reg[63:32] ==
-           32'(u_ledger.weight_mem[u_ledger.rd_index][63:32] - u_ledger.own_mem[u_ledger.rd_index][63:32]));
+        && u_ledger.head_own_reg == u_ledger.own_mem[u_ledger.rd_index]);
     a_rd_next :
     assert property (@(posedge clk) disable iff (!rst_n)
         u_ledger.rd_next_reg == 7'(u_ledger.rd_reg + 7'd1));
 
-    // The running sums equal the open buffer's counts plus every entry not
-    // yet done.
+    // The running sums equal the sums over every closed entry not yet done,
+    // and the open buffer's new counts leave out its own.
     logic [31:0] table_records;
     logic [31:0] table_octets;
     logic [31:0] table_new_records;
@@ -286,10 +283,10 @@ module isl_capture_packer_checker (
 
     always @(posedge clk) begin
         if (rst_n) begin
-            table_records     = u_ledger.open_records_reg;
-            table_octets      = u_ledger.open_octets_reg;
-            table_new_records = 32'(u_ledger.open_records_reg - u_ledger.open_own_records_reg);
-            table_new_octets  = 32'(u_ledger.open_octets_reg - u_ledger.open_own_octets_reg);
+            table_records     = 32'd0;
+            table_octets      = 32'd0;
+            table_new_records = 32'd0;
+            table_new_octets  = 32'd0;
             for (int i = 0; i < 7'(u_ledger.wr_reg - u_ledger.rd_reg); i++) begin
                 table_index = 6'(u_ledger.rd_reg + 7'(i));
                 table_records += u_ledger.weight_mem[table_index][31:0];
@@ -300,10 +297,15 @@ module isl_capture_packer_checker (
                                         u_ledger.own_mem[table_index][63:32]);
             end
             a_ledger_sums :
-            assert (u_ledger.total_records_reg == table_records
-                    && u_ledger.total_octets_reg == table_octets
-                    && u_ledger.total_new_records_reg == table_new_records
-                    && u_ledger.total_new_octets_reg == table_new_octets);
+            assert (u_ledger.closed_records_reg == table_records
+                    && u_ledger.closed_octets_reg == table_octets
+                    && u_ledger.closed_new_records_reg == table_new_records
+                    && u_ledger.closed_new_octets_reg == table_new_octets);
+            a_ledger_open_new :
+            assert (u_ledger.open_new_records_reg ==
+                        32'(u_ledger.open_records_reg - u_ledger.open_own_records_reg)
+                    && u_ledger.open_new_octets_reg ==
+                        32'(u_ledger.open_octets_reg - u_ledger.open_own_octets_reg));
         end
     end
 
