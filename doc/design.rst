@@ -384,15 +384,14 @@ packer's own counts and first times) hold 64 entries of 64 bits each, which
 is at the wrappers' 4,096-bit limit, and the weighted array is read and
 written at two places a cycle, so they stay as flops.
 
-The ledger keeps two running sums over the open buffer and every closed buffer
-not yet done: all weighted counts, and the same counts less those of the
+The ledger keeps running sums of the weighted counts over the closed buffers
+not yet done and over the open buffer, each in full and less the counts of the
 packer's own markers. The oldest closed entry is copied in flops, which follow
 every write of that entry and load the next entry on a pop. The counts that an
 error loses are then the sums less the copy of a buffer done in the same cycle,
-one subtraction from flops, and no 64-way read lies between the DMA's done
-pulse and the drop counters. A report from the copier never arrives in the
-cycle of an error response, because the packer sends such a report to the DMA
-error marker.
+added from flops, and no 64-way read lies between the DMA's done pulse and the
+drop counters. A report from the copier never arrives in the cycle of an error
+response, because the packer sends such a report to the DMA error marker.
 
 4.9 DMA status
 --------------

@@ -669,15 +669,16 @@ module isl_capture_packer (
   // The records that the packer's own markers count are in the drop
   // counters already, so an error adds only the rest of what it loses.
   wire drop_counted = act_go && action == ACT_DROP;
-  wire err_counted = err_start && err_any;
-  wire [CW-1:0] drops_add = err_counted ? err_new_records : {{(CW - 1) {1'b0}}, drop_counted};
-  wire [CW-1:0] drop_octets_add = err_counted ? err_new_octets : (drop_counted ? drop_octets : {CW{1'b0}});
-  wire [CW-1:0] lost_octets = trig_lost ? `ISL_PK_MARKER_OCTETS : {CW{1'b0}};
+  // An error that loses no record loses no octets, and no drop is decided
+  // in its cycle.
+  wire [CW-1:0] drops_add = err_start ? err_new_records : {{(CW - 1) {1'b0}}, drop_counted};
+  wire [CW-1:0] drop_octets_add = err_start ? err_new_octets : (drop_counted ? drop_octets : {CW{1'b0}});
 
   // The increments are registered before they are added, which keeps the
   // queue and error logic that forms them out of the counter's carry path.
   reg [CW-1:0] drops_inc_reg;
   reg [CW-1:0] drop_octets_inc_reg;
+  reg trig_lost_reg;
   reg [CW-1:0] probe_drops_reg;
   reg [CW-1:0] probe_drop_octets_reg;
 
@@ -685,17 +686,21 @@ module isl_capture_packer (
     if (!rst_n) begin
       drops_inc_reg         <= {CW{1'b0}};
       drop_octets_inc_reg   <= {CW{1'b0}};
+      trig_lost_reg         <= 1'b0;
       probe_drops_reg       <= {CW{1'b0}};
       probe_drop_octets_reg <= {CW{1'b0}};
       cnt_drops_reg         <= {CW{1'b0}};
       cnt_drop_octets_reg   <= {CW{1'b0}};
     end else begin
-      drops_inc_reg         <= drops_add + {{(CW - 1) {1'b0}}, trig_lost};
-      drop_octets_inc_reg   <= drop_octets_add + lost_octets;
-      probe_drops_reg       <= (probe_valid || kept_lost) ? probe_records : {CW{1'b0}};
+      drops_inc_reg <= drops_add;
+      drop_octets_inc_reg <= drop_octets_add;
+      trig_lost_reg <= trig_lost;
+      probe_drops_reg <= (probe_valid || kept_lost) ? probe_records : {CW{1'b0}};
       probe_drop_octets_reg <= (probe_valid || kept_lost) ? probe_octets : {CW{1'b0}};
-      cnt_drops_reg         <= cnt_drops_reg + drops_inc_reg + probe_drops_reg;
-      cnt_drop_octets_reg   <= cnt_drop_octets_reg + drop_octets_inc_reg + probe_drop_octets_reg;
+      cnt_drops_reg         <= cnt_drops_reg + drops_inc_reg + probe_drops_reg
+                               + {{(CW - 1) {1'b0}}, trig_lost_reg};
+      cnt_drop_octets_reg   <= cnt_drop_octets_reg + drop_octets_inc_reg + probe_drop_octets_reg
+                               + (trig_lost_reg ? `ISL_PK_MARKER_OCTETS : {CW{1'b0}});
     end
   end
 

@@ -50,12 +50,13 @@ module isl_pk_ledger (
   // record as one record of its octets, and every drop marker as the records
   // and octets it counts. What the packer's own markers count is also kept
   // apart, because those records are in the drop counters already.
-  reg  [2*CW-1:0] weight_mem                          [0:NB-1];
-  reg  [2*CW-1:0] own_mem                             [0:NB-1];
-  reg  [ NSW-1:0] first_mem                           [0:NB-1];
+  reg  [2*CW-1:0] weight_mem                            [0:NB-1];
+  reg  [2*CW-1:0] own_mem                               [0:NB-1];
+  reg  [ NSW-1:0] first_mem                             [0:NB-1];
   reg  [    AW:0] wr_reg;
   reg  [    AW:0] rd_reg;
   reg  [    AW:0] rd_next_reg;
+  reg             empty_reg;
 
   // Sums over the closed buffers not yet done, in full and less what the
   // packer's own markers count
@@ -80,8 +81,10 @@ module isl_pk_ledger (
   wire [  AW-1:0] rd_next_index = rd_next_reg[AW-1:0];
   wire [  AW-1:0] kept_index = s_kept_tag[AW-1:0];
 
+  // The empty flag is also kept in a flop of its own, which keeps the
+  // pointer compare out of the pop's path to the counts.
   wire            empty = (wr_reg == rd_reg);
-  wire            done_pop = dma_buf_done && !empty;
+  wire            done_pop = dma_buf_done && !empty_reg;
 
   assign full     = (wr_reg[AW] != rd_reg[AW]) && (wr_reg[AW-1:0] == rd_reg[AW-1:0]);
   assign open_tag = wr_reg;
@@ -172,7 +175,9 @@ module isl_pk_ledger (
 
   assign lost_records     = closed_records + open_records_reg;
   assign lost_octets      = closed_octets + open_octets_reg;
-  assign lost_any         = (lost_records != {CW{1'b0}});
+  // Both terms are sums of whole counts, so the total is zero only when
+  // both are.
+  assign lost_any         = (closed_records_reg != pop_records) || (open_records_reg != {CW{1'b0}});
   assign lost_new_records = closed_new_records + open_new_records_reg;
   assign lost_new_octets  = closed_new_octets + open_new_octets_reg;
   assign lost_closed      = !empty && !(done_pop && (wr_reg == rd_next_reg));
@@ -202,9 +207,11 @@ module isl_pk_ledger (
       wr_reg      <= {(AW + 1) {1'b0}};
       rd_reg      <= {(AW + 1) {1'b0}};
       rd_next_reg <= {{AW{1'b0}}, 1'b1};
+      empty_reg   <= 1'b1;
     end else if (error_start) begin
       rd_reg      <= wr_reg;
       rd_next_reg <= wr_reg + 1'b1;
+      empty_reg   <= 1'b1;
     end else begin
       if (close_valid) begin
         wr_reg <= wr_reg + 1'b1;
@@ -212,6 +219,11 @@ module isl_pk_ledger (
       if (done_pop) begin
         rd_reg      <= rd_next_reg;
         rd_next_reg <= rd_next_reg + 1'b1;
+      end
+      if (close_valid) begin
+        empty_reg <= 1'b0;
+      end else if (done_pop) begin
+        empty_reg <= (wr_reg == rd_next_reg);
       end
     end
   end

@@ -269,6 +269,8 @@ module isl_capture_packer_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         !u_ledger.empty |-> u_ledger.head_weight_reg == u_ledger.weight_mem[u_ledger.rd_index]
         && u_ledger.head_own_reg == u_ledger.own_mem[u_ledger.rd_index]);
+    a_empty_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) u_ledger.empty_reg == u_ledger.empty);
     a_rd_next :
     assert property (@(posedge clk) disable iff (!rst_n)
         u_ledger.rd_next_reg == 7'(u_ledger.rd_reg + 7'd1));
@@ -377,6 +379,7 @@ module isl_capture_packer_checker (
                                op_word0[19:16] == 4'd2;
     wire         item_dropped = isl_capture_packer.act_go && isl_capture_packer.action == 3'd5;
     wire         probe_counted = isl_capture_packer.probe_valid || isl_capture_packer.kept_lost;
+    wire         err_counted = isl_capture_packer.err_start && isl_capture_packer.err_any;
     wire  [31:0] owed_records_now = marker_push ? 32'd0 : owed_records;
     wire  [31:0] owed_octets_now = marker_push ? 32'd0 : owed_octets;
 
@@ -387,10 +390,10 @@ module isl_capture_packer_checker (
         end else begin
             owed_records <= owed_records_now + 32'(item_dropped) +
                 (probe_counted ? isl_capture_packer.probe_records : 32'd0) +
-                (isl_capture_packer.err_counted ? isl_capture_packer.err_records : 32'd0);
+                (err_counted ? isl_capture_packer.err_records : 32'd0);
             owed_octets <= owed_octets_now + (item_dropped ? isl_capture_packer.drop_octets : 32'd0) +
                 (probe_counted ? isl_capture_packer.probe_octets : 32'd0) +
-                (isl_capture_packer.err_counted ? isl_capture_packer.err_octets : 32'd0);
+                (err_counted ? isl_capture_packer.err_octets : 32'd0);
         end
     end
 
