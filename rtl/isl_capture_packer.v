@@ -448,39 +448,38 @@ module isl_capture_packer (
   // A placed drop marker weighs what it counts, every other record one
   // record of its own octets.
   wire place_go = act_go && (action == ACT_MARKER || action == ACT_PLACE);
-  wire [CW-1:0] place_records = (action == ACT_MARKER) ? mk_count_reg + mk_extra_count_reg
-                                                       : {{(CW - 1) {1'b0}}, 1'b1};
-  wire [CW-1:0] place_octets = (action == ACT_MARKER) ? mk_octets_reg + mk_extra_octets_reg
-                                                      : {{(CW - 14) {1'b0}}, item_octets};
+  wire [CW-1:0] marker_records = mk_count_reg + mk_extra_count_reg;
+  wire [CW-1:0] marker_octets = mk_octets_reg + mk_extra_octets_reg;
 
   // Counts of a placed builder marker go to its buffer, or after an error to
   // the DMA error marker, as its buffer is lost by then.
   wire kept_lost = kept_valid && (err_reg || err_start);
 
   isl_pk_ledger u_ledger (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .place_valid     (place_go),
-      .place_records   (place_records),
-      .place_octets    (place_octets),
-      .place_own       (action == ACT_MARKER),
-      .close_valid     (act_go && action == ACT_CLOSE),
-      .close_first     (buf_first_reg),
-      .s_kept_valid    (kept_valid && !kept_lost),
-      .s_kept_tag      (report_tag),
-      .s_kept_records  (probe_records),
-      .s_kept_octets   (probe_octets),
-      .dma_buf_done    (dma_buf_done),
-      .error_start     (err_start),
-      .open_tag        (open_tag),
-      .full            (nb_full),
-      .lost_any        (err_any),
-      .lost_records    (err_records),
-      .lost_octets     (err_octets),
-      .lost_new_records(err_new_records),
-      .lost_new_octets (err_new_octets),
-      .lost_closed     (err_outstanding),
-      .lost_first      (closed_first)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .place_valid         (place_go),
+      .place_own           (action == ACT_MARKER),
+      .place_marker_records(marker_records),
+      .place_marker_octets (marker_octets),
+      .place_item_octets   ({{(CW - 14) {1'b0}}, item_octets}),
+      .close_valid         (act_go && action == ACT_CLOSE),
+      .close_first         (buf_first_reg),
+      .s_kept_valid        (kept_valid && !kept_lost),
+      .s_kept_tag          (report_tag),
+      .s_kept_records      (probe_records),
+      .s_kept_octets       (probe_octets),
+      .dma_buf_done        (dma_buf_done),
+      .error_start         (err_start),
+      .open_tag            (open_tag),
+      .full                (nb_full),
+      .lost_any            (err_any),
+      .lost_records        (err_records),
+      .lost_octets         (err_octets),
+      .lost_new_records    (err_new_records),
+      .lost_new_octets     (err_new_octets),
+      .lost_closed         (err_outstanding),
+      .lost_first          (closed_first)
   );
 
   assign err_start = dma_error && !err_reg;

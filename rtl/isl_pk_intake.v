@@ -211,6 +211,15 @@ module isl_pk_intake (
   wire [TW-1:0] in_time = b_mark ? mark_time : a_time_reg;
   wire [TW-1:0] in_offset = b_mark ? mark_offset : a_offset_reg;
 
+  // Low halves of the record and marker times, summed ahead of the choice
+  // between them, which arrives late from the planner and the trigger queue
+  wire [HW:0] item_sum_lo = {1'b0, a_time_reg[HW-1:0]} + {1'b0, a_offset_reg[HW-1:0]};
+  wire [HW:0] mark_sum_lo = {1'b0, mark_time[HW-1:0]} + {1'b0, mark_offset[HW-1:0]};
+  wire [HW:0] stop_aux_lo = {1'b0, stop_event_reg[HW-1:0]} + {1'b0, stop_offset_reg[HW-1:0]};
+  wire [HW:0] fire_current_lo = {1'b0, th_fire[HW-1:0]} + {1'b0, offset_reg[HW-1:0]};
+  wire [HW:0] fire_prev_lo = {1'b0, th_fire[HW-1:0]} + {1'b0, prev_offset_reg[HW-1:0]};
+  wire [HW:0] fire_aux_lo = event_current ? fire_current_lo : fire_prev_lo;
+
   assign s_item_ready = rst_n && (!a_valid_reg || b_load);
   assign step_ack     = step_ack_reg;
   assign trig_pop     = b_mark && !inject_stop;
@@ -340,9 +349,9 @@ module isl_pk_intake (
     if (b_load || b_mark) begin
       b_time_hi_reg       <= in_time[TW-1:HW];
       b_offset_hi_reg     <= in_offset[TW-1:HW];
-      b_sum_lo_reg        <= {1'b0, in_time[HW-1:0]} + {1'b0, in_offset[HW-1:0]};
+      b_sum_lo_reg        <= b_mark ? mark_sum_lo : item_sum_lo;
       b_aux_hi_reg        <= mark_aux[TW-1:HW];
-      b_aux_lo_reg        <= {1'b0, mark_aux[HW-1:0]} + {1'b0, aux_offset[HW-1:0]};
+      b_aux_lo_reg        <= inject_stop ? stop_aux_lo : fire_aux_lo;
       b_aux_offset_hi_reg <= aux_offset[TW-1:HW];
       b_aux_epoch_reg     <= aux_epoch;
       b_delay_reg         <= th_fire[FW+31:FW] - th_time[FW+31:FW];

@@ -10,9 +10,10 @@ module isl_pk_ledger (
     input  wire                         rst_n,
     // records placed in the open buffer
     input  wire                         place_valid,
-    input  wire [       `ISL_CNT_W-1:0] place_records,
-    input  wire [       `ISL_CNT_W-1:0] place_octets,
     input  wire                         place_own,
+    input  wire [       `ISL_CNT_W-1:0] place_marker_records,
+    input  wire [       `ISL_CNT_W-1:0] place_marker_octets,
+    input  wire [       `ISL_CNT_W-1:0] place_item_octets,
     input  wire                         close_valid,
     input  wire [        `ISL_NS_W-1:0] close_first,
     // builder marker counts, one report per placed marker
@@ -99,18 +100,15 @@ module isl_pk_ledger (
   wire kept_closed = s_kept_valid && !kept_open;
   wire [CW-1:0] kept_open_records = kept_open ? s_kept_records : {CW{1'b0}};
   wire [CW-1:0] kept_open_octets = kept_open ? s_kept_octets : {CW{1'b0}};
-  wire kept_to_closed = kept_closed || (kept_open && close_valid);
-  wire [CW-1:0] kept_closed_records = kept_to_closed ? s_kept_records : {CW{1'b0}};
-  wire [CW-1:0] kept_closed_octets = kept_to_closed ? s_kept_octets : {CW{1'b0}};
+  wire [CW-1:0] kept_records = s_kept_valid ? s_kept_records : {CW{1'b0}};
+  wire [CW-1:0] kept_octets = s_kept_valid ? s_kept_octets : {CW{1'b0}};
+  wire [CW-1:0] kept_closed_records = kept_closed ? s_kept_records : {CW{1'b0}};
+  wire [CW-1:0] kept_closed_octets = kept_closed ? s_kept_octets : {CW{1'b0}};
   wire [2*CW-1:0] kept_weight = {
     weight_mem[kept_index][2*CW-1:CW] + s_kept_octets,
     weight_mem[kept_index][CW-1:0] + s_kept_records
   };
 
-  wire [CW-1:0] place_own_records = place_own ? place_records : {CW{1'b0}};
-  wire [CW-1:0] place_own_octets = place_own ? place_octets : {CW{1'b0}};
-  wire [CW-1:0] place_new_records = place_own ? {CW{1'b0}} : place_records;
-  wire [CW-1:0] place_new_octets = place_own ? {CW{1'b0}} : place_octets;
 
   wire [CW-1:0] open_records = open_records_reg + kept_open_records;
   wire [CW-1:0] open_octets = open_octets_reg + kept_open_octets;
@@ -119,10 +117,17 @@ module isl_pk_ledger (
   wire [2*CW-1:0] close_weight = {open_octets, open_records};
   wire [2*CW-1:0] close_own = {open_own_octets_reg, open_own_records_reg};
 
-  wire [CW-1:0] close_records = close_valid ? open_records_reg : {CW{1'b0}};
-  wire [CW-1:0] close_octets = close_valid ? open_octets_reg : {CW{1'b0}};
-  wire [CW-1:0] close_new_records = close_valid ? open_new_records_reg : {CW{1'b0}};
-  wire [CW-1:0] close_new_octets = close_valid ? open_new_octets_reg : {CW{1'b0}};
+
+  // Both outcomes of a place are summed ahead of the planner's choice, which
+  // arrives late in the cycle.
+  wire [CW-1:0] open_marker_records = open_records + place_marker_records;
+  wire [CW-1:0] open_marker_octets = open_octets + place_marker_octets;
+  wire [CW-1:0] open_item_records = open_records + {{(CW - 1) {1'b0}}, 1'b1};
+  wire [CW-1:0] open_item_octets = open_octets + place_item_octets;
+  wire [CW-1:0] open_own_marker_records = open_own_records_reg + place_marker_records;
+  wire [CW-1:0] open_own_marker_octets = open_own_octets_reg + place_marker_octets;
+  wire [CW-1:0] open_new_item_records = open_new_records + {{(CW - 1) {1'b0}}, 1'b1};
+  wire [CW-1:0] open_new_item_octets = open_new_octets + place_item_octets;
 
   // =========================================================================
   // Head entry
@@ -172,6 +177,16 @@ module isl_pk_ledger (
   wire [CW-1:0] closed_octets = closed_octets_reg - pop_octets;
   wire [CW-1:0] closed_new_records = closed_new_records_reg - pop_records + pop_own_records;
   wire [CW-1:0] closed_new_octets = closed_new_octets_reg - pop_octets + pop_own_octets;
+
+  // closed sums with and without a close, chosen late
+  wire [CW-1:0] closed_kept_records = closed_records + kept_closed_records;
+  wire [CW-1:0] closed_kept_octets = closed_octets + kept_closed_octets;
+  wire [CW-1:0] closed_kept_new_records = closed_new_records + kept_closed_records;
+  wire [CW-1:0] closed_kept_new_octets = closed_new_octets + kept_closed_octets;
+  wire [CW-1:0] closed_all_records = lost_records + kept_records;
+  wire [CW-1:0] closed_all_octets = lost_octets + kept_octets;
+  wire [CW-1:0] closed_all_new_records = lost_new_records + kept_records;
+  wire [CW-1:0] closed_all_new_octets = lost_new_octets + kept_octets;
 
   assign lost_records     = closed_records + open_records_reg;
   assign lost_octets      = closed_octets + open_octets_reg;
@@ -244,10 +259,17 @@ module isl_pk_ledger (
       open_new_records_reg   <= {CW{1'b0}};
       open_new_octets_reg    <= {CW{1'b0}};
     end else begin
-      closed_records_reg     <= closed_records + close_records + kept_closed_records;
-      closed_octets_reg      <= closed_octets + close_octets + kept_closed_octets;
-      closed_new_records_reg <= closed_new_records + close_new_records + kept_closed_records;
-      closed_new_octets_reg  <= closed_new_octets + close_new_octets + kept_closed_octets;
+      if (close_valid) begin
+        closed_records_reg     <= closed_all_records;
+        closed_octets_reg      <= closed_all_octets;
+        closed_new_records_reg <= closed_all_new_records;
+        closed_new_octets_reg  <= closed_all_new_octets;
+      end else begin
+        closed_records_reg     <= closed_kept_records;
+        closed_octets_reg      <= closed_kept_octets;
+        closed_new_records_reg <= closed_kept_new_records;
+        closed_new_octets_reg  <= closed_kept_new_octets;
+      end
 
       // open buffer
       if (close_valid) begin
@@ -257,13 +279,18 @@ module isl_pk_ledger (
         open_own_octets_reg  <= {CW{1'b0}};
         open_new_records_reg <= {CW{1'b0}};
         open_new_octets_reg  <= {CW{1'b0}};
+      end else if (place_valid && place_own) begin
+        open_records_reg     <= open_marker_records;
+        open_octets_reg      <= open_marker_octets;
+        open_own_records_reg <= open_own_marker_records;
+        open_own_octets_reg  <= open_own_marker_octets;
+        open_new_records_reg <= open_new_records;
+        open_new_octets_reg  <= open_new_octets;
       end else if (place_valid) begin
-        open_records_reg     <= open_records + place_records;
-        open_octets_reg      <= open_octets + place_octets;
-        open_own_records_reg <= open_own_records_reg + place_own_records;
-        open_own_octets_reg  <= open_own_octets_reg + place_own_octets;
-        open_new_records_reg <= open_new_records + place_new_records;
-        open_new_octets_reg  <= open_new_octets + place_new_octets;
+        open_records_reg     <= open_item_records;
+        open_octets_reg      <= open_item_octets;
+        open_new_records_reg <= open_new_item_records;
+        open_new_octets_reg  <= open_new_item_octets;
       end else begin
         open_records_reg     <= open_records;
         open_octets_reg      <= open_octets;
