@@ -194,12 +194,12 @@ module isl_pk_intake (
   wire [EW-1:0] mark_epoch = a_is_step ? a_old_epoch_reg : epoch_reg;
   wire [TW-1:0] mark_offset = a_is_step ? a_old_reg : offset_reg;
   wire [TW-1:0] mark_time = (inject_stop || trig_behind) ? passed_time_reg : th_time;
-  wire [TW-1:0] mark_aux = inject_stop ? stop_event_reg : th_fire;
+  wire [TW-1:HW] mark_aux_hi = inject_stop ? stop_event_reg[TW-1:HW] : th_fire[TW-1:HW];
   wire event_current = (th_time >= step_time_reg);
   wire [EW-1:0] event_epoch = event_current ? epoch_reg : prev_epoch_reg;
   wire [TW-1:0] event_offset = event_current ? offset_reg : prev_offset_reg;
   wire [EW-1:0] aux_epoch = inject_stop ? stop_epoch_reg : event_epoch;
-  wire [TW-1:0] aux_offset = inject_stop ? stop_offset_reg : event_offset;
+  wire [TW-1:HW] aux_offset_hi = inject_stop ? stop_offset_reg[TW-1:HW] : event_offset[TW-1:HW];
 
   wire c_take = m_item_ready;
   wire c_load = b_valid_reg && (!c_valid_reg || c_take);
@@ -209,12 +209,14 @@ module isl_pk_intake (
   wire a_load = s_item_valid && s_item_ready;
   wire step_take = a_load && (s_item_kind == `ISL_ITEM_STEP);
   wire [TW-1:0] in_time = b_mark ? mark_time : a_time_reg;
-  wire [TW-1:0] in_offset = b_mark ? mark_offset : a_offset_reg;
+  wire [TW-1:HW] in_offset_hi = b_mark ? mark_offset[TW-1:HW] : a_offset_reg[TW-1:HW];
 
   // Low halves of the record and marker times, summed ahead of the choice
   // between them, which arrives late from the planner and the trigger queue
   wire [HW:0] item_sum_lo = {1'b0, a_time_reg[HW-1:0]} + {1'b0, a_offset_reg[HW-1:0]};
-  wire [HW:0] mark_sum_lo = {1'b0, mark_time[HW-1:0]} + {1'b0, mark_offset[HW-1:0]};
+  wire [HW:0] passed_sum_lo = {1'b0, passed_time_reg[HW-1:0]} + {1'b0, mark_offset[HW-1:0]};
+  wire [HW:0] trig_sum_lo = {1'b0, th_time[HW-1:0]} + {1'b0, mark_offset[HW-1:0]};
+  wire [HW:0] mark_sum_lo = (inject_stop || trig_behind) ? passed_sum_lo : trig_sum_lo;
   wire [HW:0] stop_aux_lo = {1'b0, stop_event_reg[HW-1:0]} + {1'b0, stop_offset_reg[HW-1:0]};
   wire [HW:0] fire_current_lo = {1'b0, th_fire[HW-1:0]} + {1'b0, offset_reg[HW-1:0]};
   wire [HW:0] fire_prev_lo = {1'b0, th_fire[HW-1:0]} + {1'b0, prev_offset_reg[HW-1:0]};
@@ -348,11 +350,11 @@ module isl_pk_intake (
     end
     if (b_load || b_mark) begin
       b_time_hi_reg       <= in_time[TW-1:HW];
-      b_offset_hi_reg     <= in_offset[TW-1:HW];
+      b_offset_hi_reg     <= in_offset_hi;
       b_sum_lo_reg        <= b_mark ? mark_sum_lo : item_sum_lo;
-      b_aux_hi_reg        <= mark_aux[TW-1:HW];
+      b_aux_hi_reg        <= mark_aux_hi;
       b_aux_lo_reg        <= inject_stop ? stop_aux_lo : fire_aux_lo;
-      b_aux_offset_hi_reg <= aux_offset[TW-1:HW];
+      b_aux_offset_hi_reg <= aux_offset_hi;
       b_aux_epoch_reg     <= aux_epoch;
       b_delay_reg         <= th_fire[FW+31:FW] - th_time[FW+31:FW];
     end
