@@ -214,9 +214,7 @@ module isl_pk_intake (
   // Low halves of the record and marker times, summed ahead of the choice
   // between them, which arrives late from the planner and the trigger queue
   wire [HW:0] item_sum_lo = {1'b0, a_time_reg[HW-1:0]} + {1'b0, a_offset_reg[HW-1:0]};
-  wire [HW:0] passed_sum_lo = {1'b0, passed_time_reg[HW-1:0]} + {1'b0, mark_offset[HW-1:0]};
-  wire [HW:0] trig_sum_lo = {1'b0, th_time[HW-1:0]} + {1'b0, mark_offset[HW-1:0]};
-  wire [HW:0] mark_sum_lo = (inject_stop || trig_behind) ? passed_sum_lo : trig_sum_lo;
+  wire [HW:0] mark_sum_lo = {1'b0, mark_time[HW-1:0]} + {1'b0, mark_offset[HW-1:0]};
   wire [HW:0] stop_aux_lo = {1'b0, stop_event_reg[HW-1:0]} + {1'b0, stop_offset_reg[HW-1:0]};
   wire [HW:0] fire_current_lo = {1'b0, th_fire[HW-1:0]} + {1'b0, offset_reg[HW-1:0]};
   wire [HW:0] fire_prev_lo = {1'b0, th_fire[HW-1:0]} + {1'b0, prev_offset_reg[HW-1:0]};
