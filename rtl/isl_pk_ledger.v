@@ -109,14 +109,12 @@ module isl_pk_ledger (
     weight_mem[kept_index][CW-1:0] + s_kept_records
   };
 
-
   wire [CW-1:0] open_records = open_records_reg + kept_open_records;
   wire [CW-1:0] open_octets = open_octets_reg + kept_open_octets;
   wire [CW-1:0] open_new_records = open_new_records_reg + kept_open_records;
   wire [CW-1:0] open_new_octets = open_new_octets_reg + kept_open_octets;
   wire [2*CW-1:0] close_weight = {open_octets, open_records};
   wire [2*CW-1:0] close_own = {open_own_octets_reg, open_own_records_reg};
-
 
   // Both outcomes of a place are summed ahead of the planner's choice, which
   // arrives late in the cycle.
