@@ -436,10 +436,11 @@ module isl_capture_packer (
   // =========================================================================
   // Error recovery
   // =========================================================================
+  wire err_any;
   wire [CW-1:0] err_records;
   wire [CW-1:0] err_octets;
-  wire [CW-1:0] err_own_records;
-  wire [CW-1:0] err_own_octets;
+  wire [CW-1:0] err_new_records;
+  wire [CW-1:0] err_new_octets;
   wire err_outstanding;
   wire [NSW-1:0] closed_first;
   wire [NSW-1:0] err_first = err_outstanding ? closed_first : buf_first_reg;
@@ -447,38 +448,38 @@ module isl_capture_packer (
   // A placed drop marker weighs what it counts, every other record one
   // record of its own octets.
   wire place_go = act_go && (action == ACT_MARKER || action == ACT_PLACE);
-  wire [CW-1:0] place_records = (action == ACT_MARKER) ? mk_count_reg + mk_extra_count_reg
-                                                       : {{(CW - 1) {1'b0}}, 1'b1};
-  wire [CW-1:0] place_octets = (action == ACT_MARKER) ? mk_octets_reg + mk_extra_octets_reg
-                                                      : {{(CW - 14) {1'b0}}, item_octets};
+  wire [CW-1:0] marker_records = mk_count_reg + mk_extra_count_reg;
+  wire [CW-1:0] marker_octets = mk_octets_reg + mk_extra_octets_reg;
 
   // Counts of a placed builder marker go to its buffer, or after an error to
   // the DMA error marker, as its buffer is lost by then.
   wire kept_lost = kept_valid && (err_reg || err_start);
 
   isl_pk_ledger u_ledger (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .place_valid     (place_go),
-      .place_records   (place_records),
-      .place_octets    (place_octets),
-      .place_own       (action == ACT_MARKER),
-      .close_valid     (act_go && action == ACT_CLOSE),
-      .close_first     (buf_first_reg),
-      .s_kept_valid    (kept_valid && !kept_lost),
-      .s_kept_tag      (report_tag),
-      .s_kept_records  (probe_records),
-      .s_kept_octets   (probe_octets),
-      .dma_buf_done    (dma_buf_done),
-      .error_start     (err_start),
-      .open_tag        (open_tag),
-      .full            (nb_full),
-      .lost_records    (err_records),
-      .lost_octets     (err_octets),
-      .lost_own_records(err_own_records),
-      .lost_own_octets (err_own_octets),
-      .lost_closed     (err_outstanding),
-      .lost_first      (closed_first)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .place_valid         (place_go),
+      .place_own           (action == ACT_MARKER),
+      .place_marker_records(marker_records),
+      .place_marker_octets (marker_octets),
+      .place_item_octets   ({{(CW - 14) {1'b0}}, item_octets}),
+      .close_valid         (act_go && action == ACT_CLOSE),
+      .close_first         (buf_first_reg),
+      .s_kept_valid        (kept_valid && !kept_lost),
+      .s_kept_tag          (report_tag),
+      .s_kept_records      (probe_records),
+      .s_kept_octets       (probe_octets),
+      .dma_buf_done        (dma_buf_done),
+      .error_start         (err_start),
+      .open_tag            (open_tag),
+      .full                (nb_full),
+      .lost_any            (err_any),
+      .lost_records        (err_records),
+      .lost_octets         (err_octets),
+      .lost_new_records    (err_new_records),
+      .lost_new_octets     (err_new_octets),
+      .lost_closed         (err_outstanding),
+      .lost_first          (closed_first)
   );
 
   assign err_start = dma_error && !err_reg;
@@ -590,7 +591,7 @@ module isl_capture_packer (
         err_reg         <= 1'b1;
         used_reg        <= {USEW{1'b0}};
         buf_records_reg <= {CW{1'b0}};
-        if (err_records != {CW{1'b0}}) begin
+        if (err_any) begin
           mk_count_reg  <= mk_count_reg + err_records;
           mk_octets_reg <= mk_octets_reg + err_octets;
           mk_source_reg <= `ISL_DROP_DMA_ERROR;
@@ -667,17 +668,16 @@ module isl_capture_packer (
   // The records that the packer's own markers count are in the drop
   // counters already, so an error adds only the rest of what it loses.
   wire drop_counted = act_go && action == ACT_DROP;
-  wire err_counted = err_start && err_records != {CW{1'b0}};
-  wire [CW-1:0] err_new_records = err_records - err_own_records;
-  wire [CW-1:0] err_new_octets = err_octets - err_own_octets;
-  wire [CW-1:0] drops_add = err_counted ? err_new_records : {{(CW - 1) {1'b0}}, drop_counted};
-  wire [CW-1:0] drop_octets_add = err_counted ? err_new_octets : (drop_counted ? drop_octets : {CW{1'b0}});
-  wire [CW-1:0] lost_octets = trig_lost ? `ISL_PK_MARKER_OCTETS : {CW{1'b0}};
+  // An error that loses no record loses no octets, and no drop is decided
+  // in its cycle.
+  wire [CW-1:0] drops_add = err_start ? err_new_records : {{(CW - 1) {1'b0}}, drop_counted};
+  wire [CW-1:0] drop_octets_add = err_start ? err_new_octets : (drop_counted ? drop_octets : {CW{1'b0}});
 
   // The increments are registered before they are added, which keeps the
   // queue and error logic that forms them out of the counter's carry path.
   reg [CW-1:0] drops_inc_reg;
   reg [CW-1:0] drop_octets_inc_reg;
+  reg trig_lost_reg;
   reg [CW-1:0] probe_drops_reg;
   reg [CW-1:0] probe_drop_octets_reg;
 
@@ -685,17 +685,21 @@ module isl_capture_packer (
     if (!rst_n) begin
       drops_inc_reg         <= {CW{1'b0}};
       drop_octets_inc_reg   <= {CW{1'b0}};
+      trig_lost_reg         <= 1'b0;
       probe_drops_reg       <= {CW{1'b0}};
       probe_drop_octets_reg <= {CW{1'b0}};
       cnt_drops_reg         <= {CW{1'b0}};
       cnt_drop_octets_reg   <= {CW{1'b0}};
     end else begin
-      drops_inc_reg         <= drops_add + {{(CW - 1) {1'b0}}, trig_lost};
-      drop_octets_inc_reg   <= drop_octets_add + lost_octets;
-      probe_drops_reg       <= (probe_valid || kept_lost) ? probe_records : {CW{1'b0}};
+      drops_inc_reg <= drops_add;
+      drop_octets_inc_reg <= drop_octets_add;
+      trig_lost_reg <= trig_lost;
+      probe_drops_reg <= (probe_valid || kept_lost) ? probe_records : {CW{1'b0}};
       probe_drop_octets_reg <= (probe_valid || kept_lost) ? probe_octets : {CW{1'b0}};
-      cnt_drops_reg         <= cnt_drops_reg + drops_inc_reg + probe_drops_reg;
-      cnt_drop_octets_reg   <= cnt_drop_octets_reg + drop_octets_inc_reg + probe_drop_octets_reg;
+      cnt_drops_reg         <= cnt_drops_reg + drops_inc_reg + probe_drops_reg
+                               + {{(CW - 1) {1'b0}}, trig_lost_reg};
+      cnt_drop_octets_reg   <= cnt_drop_octets_reg + drop_octets_inc_reg + probe_drop_octets_reg
+                               + (trig_lost_reg ? `ISL_PK_MARKER_OCTETS : {CW{1'b0}});
     end
   end
 

@@ -262,6 +262,55 @@ module isl_capture_packer_checker (
     assert property (@(posedge clk) disable iff (!rst_n)
         u_ledger.kept_closed |-> !u_ledger.empty
         && 7'(u_ledger.s_kept_tag - u_ledger.rd_reg) < 7'(u_ledger.wr_reg - u_ledger.rd_reg));
+    a_kept_not_with_error :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_ledger.error_start |-> !u_ledger.s_kept_valid);
+    a_head_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !u_ledger.empty |-> u_ledger.head_weight_reg == u_ledger.weight_mem[u_ledger.rd_index]
+        && u_ledger.head_own_reg == u_ledger.own_mem[u_ledger.rd_index]);
+    a_empty_copy :
+    assert property (@(posedge clk) disable iff (!rst_n) u_ledger.empty_reg == u_ledger.empty);
+    a_rd_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_ledger.rd_next_reg == 7'(u_ledger.rd_reg + 7'd1));
+
+    // The running sums equal the sums over every closed entry not yet done,
+    // and the open buffer's new counts leave out its own.
+    logic [31:0] table_records;
+    logic [31:0] table_octets;
+    logic [31:0] table_new_records;
+    logic [31:0] table_new_octets;
+    logic [ 5:0] table_index;
+
+    always @(posedge clk) begin
+        if (rst_n) begin
+            table_records     = 32'd0;
+            table_octets      = 32'd0;
+            table_new_records = 32'd0;
+            table_new_octets  = 32'd0;
+            for (int i = 0; i < 7'(u_ledger.wr_reg - u_ledger.rd_reg); i++) begin
+                table_index = 6'(u_ledger.rd_reg + 7'(i));
+                table_records += u_ledger.weight_mem[table_index][31:0];
+                table_octets += u_ledger.weight_mem[table_index][63:32];
+                table_new_records += 32'(u_ledger.weight_mem[table_index][31:0] -
+                                         u_ledger.own_mem[table_index][31:0]);
+                table_new_octets += 32'(u_ledger.weight_mem[table_index][63:32] -
+                                        u_ledger.own_mem[table_index][63:32]);
+            end
+            a_ledger_sums :
+            assert (u_ledger.closed_records_reg == table_records
+                    && u_ledger.closed_octets_reg == table_octets
+                    && u_ledger.closed_new_records_reg == table_new_records
+                    && u_ledger.closed_new_octets_reg == table_new_octets);
+            a_ledger_open_new :
+            assert (u_ledger.open_new_records_reg ==
+                        32'(u_ledger.open_records_reg - u_ledger.open_own_records_reg)
+                    && u_ledger.open_new_octets_reg ==
+                        32'(u_ledger.open_octets_reg - u_ledger.open_own_octets_reg));
+        end
+    end
+
     a_copier_writes :
     assert property (@(posedge clk) disable iff (!rst_n)
         u_copier.writes_reg <= 3'(u_copier.op_wr_reg - u_copier.op_rd_reg));
@@ -330,6 +379,7 @@ module isl_capture_packer_checker (
                                op_word0[19:16] == 4'd2;
     wire         item_dropped = isl_capture_packer.act_go && isl_capture_packer.action == 3'd5;
     wire         probe_counted = isl_capture_packer.probe_valid || isl_capture_packer.kept_lost;
+    wire         err_counted = isl_capture_packer.err_start && isl_capture_packer.err_any;
     wire  [31:0] owed_records_now = marker_push ? 32'd0 : owed_records;
     wire  [31:0] owed_octets_now = marker_push ? 32'd0 : owed_octets;
 
@@ -340,10 +390,10 @@ module isl_capture_packer_checker (
         end else begin
             owed_records <= owed_records_now + 32'(item_dropped) +
                 (probe_counted ? isl_capture_packer.probe_records : 32'd0) +
-                (isl_capture_packer.err_counted ? isl_capture_packer.err_records : 32'd0);
+                (err_counted ? isl_capture_packer.err_records : 32'd0);
             owed_octets <= owed_octets_now + (item_dropped ? isl_capture_packer.drop_octets : 32'd0) +
                 (probe_counted ? isl_capture_packer.probe_octets : 32'd0) +
-                (isl_capture_packer.err_counted ? isl_capture_packer.err_octets : 32'd0);
+                (err_counted ? isl_capture_packer.err_octets : 32'd0);
         end
     end
 
