@@ -283,8 +283,14 @@ module isl_capture_packer_checker (
     logic [31:0] table_new_octets;
     logic [ 5:0] table_index;
 
+    // The sums hold from the first reset on, not in a random start state
+    // before it
+    logic reset_seen = 1'b0;
+
+    always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
     always @(posedge clk) begin
-        if (rst_n) begin
+        if (rst_n && reset_seen) begin
             table_records     = 32'd0;
             table_octets      = 32'd0;
             table_new_records = 32'd0;
