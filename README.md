@@ -120,9 +120,11 @@ listed in `dv/mutants/equiv.csv`), `make formal` (SymbiYosys proofs at small siz
 the RTL under Verilator, cover points in `dv/cover`). `.ci/run` installs the
 packages the tests use
 (zlib, tshark, scapy) and calls it. A test listed in `dv/known_issues.txt` runs
-but does not fail the check. The summary of `make ci` gives the wall and
-processor time of every check and of the whole run. `make synth` and
-`make pnr` run outside CI.
+but does not fail the check. Every check, and every coverage build and run,
+proof and mutant run inside a check, draws from one pool of as many job slots
+as the machine has cores, the longest first. The summary of `make ci` gives
+the wall and processor time of every check and of the whole run. `make synth`
+and `make pnr` run outside CI.
 
 ## Layout
 
@@ -184,13 +186,13 @@ measured each.
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Synthesis, slow corner, 2,560 ps, whole design | 1,647,672 cells (323,859 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 973,161 um2; the four receive clocks meet the period and the core clock is missed by 204 ps by the synthesis estimate before layout (worst path from the FRER event queue to the sequencers' watermark compare); run before the record's time-left field, the parser's EtherType registers and every later change | `make synth` |
+| Synthesis, slow corner, 2,560 ps, whole design | Two runs. Aimed at the full period, before the staging macros' inputs were registered: 1,856,138 cells (348,509 flops), 453 macros, 1,002,781 um2, the core clock met with 14 ps to spare by the synthesis estimate and missed by 1,347 ps in the stricter path report, at the staging macros' address. Aimed at nine tenths of the period, with the staging macros' inputs registered and the gate mirror's and receiver's paths shortened, before the sequencers' count stage and the buffer ledger's sums were built: 1,885,926 cells (350,032 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 1,005,407 um2, the core clock missed by 82 ps by the estimate (buffer ledger to the drop octet increment), and worst register endpoints in the path report of -377.9 ps for the core clock (the same path, since shortened, see the unit row) and -42.6 to -204.2 ps for the four receive clocks (the receiver's delineation state from its shift register) | `make synth` |
 | Four ports at line rate, 65-octet frames, snap 128, AXI 80% acceptance and responses within 2 us, 40 us | 147.0 M records/s offered and written, no drop | `make test-integ-smoke` |
 | Top level, worst-case traffic (65-octet and preempted frames), 80% acceptance, 2 us responses, 60 us | 124.6 M mPackets/s, AXI data 112.8 Gb/s, no drop | `make test-top-throughput` |
 | Record time against the pin time, locked ports | within 0.037 ns | `make test-integ-smoke` |
 | Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
-| Synthesis of units alone, slow corner, 2,560 ps, ports facing another unit timed against a virtual clock with the clock tree's latency | slack by the synthesis estimate and by the stricter report: `isl_frer` +80 and -407 ps (V2's row build), `isl_event_lane` +41 and -178 ps (release decision to a queue's count), `isl_trigger_seq` +29 and -361 ps (slot valid flags to a sequencer's remaining count), `isl_capture_packer` before its buffer ledger +9 and -2,158 ps (staging macro address) | `make synth-unit UNIT=<unit>` |
+| Synthesis of units alone, slow corner, 2,560 ps, synthesis aimed at nine tenths of the period, ports facing another unit timed against a virtual clock with the clock tree's latency | slack by the synthesis estimate and by the stricter path report: `isl_port_pipe` +287 and +35.4 ps, `isl_frer` +304 and -19.6 ps (V2's row build), `isl_event_lane` +247 and -2.2 ps (a source FIFO's third key), `isl_capture_packer` +204 and -37.7 ps (the buffer ledger's sum over closed buffers), `isl_trigger_seq` +227 and -142.2 ps (slot valid flags to a sequencer's firing event time); `isl_rx_port` +56 and +42.8 ps when synthesis still aimed at the full period | `make synth-unit UNIT=<unit>` |
 | Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 91.01 ns | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 89.6 ns | `make test-trig-tin` |
 | Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | at most 91.05 ns over 931 firings (LAT_MAX 91 ns), below the 100 ns default delay | `make test-anl-frer-trig` |
@@ -209,7 +211,7 @@ measured each.
 | Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,851 cells, every net routed, no routing violation, worst setup slack 361.6 ps (WC), worst hold slack 16.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
 | Top-level smoke test on the whole-design netlist | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
 | Whole-design netlist from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
-| Mutants, 72 one-line faults drawn by script across the units (deliberate test bugs, applied to copies) | 61 killed, 4 proved equivalent (34, 35, 55, 73), 7 waived (`dv/mutants/waivers.txt`), none surviving outside the waivers | `make mutants`, `make mutants-equiv` |
+| Mutants, 72 one-line faults drawn by script across the units (deliberate test bugs, applied to copies) | 61 killed, 7 proved equivalent (34, 35, 55, 61, 64, 69, 73), 4 waived (16, 18, 68, 72, `dv/mutants/waivers.txt`), none surviving outside the waivers; rows 61 and 64 are proved under a rule of the unit that feeds them, and that rule by its own proof below | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
 | Trigger sequencer, one stage chain with free stage terms and the time base's increment free in every cycle: at most one firing per arm, trigger edge in the first cycle whose core time is at or after the fire time | no counterexample in 14 cycles, bounded | `make formal-trigger_seq-chain_fire` |
@@ -217,116 +219,136 @@ measured each.
 | Event lane, port 0 and the trigger inputs delivering, LATCOMP free: keys never decrease, tokens never pass an event, every event once in its source's order | no counterexample in 8 cycles (one output cycle), bounded | `make formal-event_lane-lane_order` |
 | Event lane, LATCOMP at 0, events on time: from cycle c + 3 on, a due event leaves or an event ahead of it leaves | no counterexample in 9 cycles (two output cycles), bounded | `make formal-event_lane-lane_due` |
 | FRER counter write-back buffer, 8 streams, rows of 4 bits: never more than seven rows, a lookup gives the last row inserted for its stream, a drain writes that row | no counterexample in 14 cycles, bounded | `make formal-frer_counts-cwb_youngest` |
+| FRER read-modify-write, whole unit at 4 streams, 2 table entries, 2-row state buffer, slots 0 and 1, with the rows of stage V2 taken as the serial state after their batch: V1 takes each slot's serial state through the row table and the forwards into G and V1, and a row written to the state memory is the serial state | no counterexample in 10 cycles, bounded; no row reaches the state memory within the bound, and V2's own chain is checked in simulation only (`isl_frer_state_checker`) | `make formal-frer_rmw-rmw_serial` |
+| Header parser: the parser result is present exactly `ISL_ANL_LAT` cycles after every END taken, and at no other time | proved, unbounded (PDR) | `make formal-hdr_parser-ph_after_end` |
+| Record delay line: an END reaches the record stage exactly `ISL_ANL_LAT` cycles after it is taken | proved, unbounded (PDR) | `make formal-record_delay-end_after_lat` |
+| Receiver: no DATA entry is handed to the receive FIFO after it opens or the port leaves reset before a START | proved, unbounded (PDR) | `make formal-rx_port-start_first` |
 | FRER count request queue, 4 entries, six writes a cycle within the room: nothing dropped or invented, requests leave in order with their data | no counterexample in 13 cycles, bounded | `make formal-frer_counts-cq_order` |
-| Line and branch points of the RTL, 110 passing runs of the three top-level and 19 unit testbenches under Verilator | lines 98.0 %, branches 97.5 % (target 90 %) | `make coverage` |
-| Cover points of the test plan (`dv/cover/points.txt`) | 89 of 89 hit (target every one) | `make coverage` |
-| Whole check, fresh clone, empty HOME, eight cores | 101 checks passed, 1 listed known issue failed, 46 minutes of wall time and 309 minutes of processor time (aim 30 and 240) | `.ci/run` (`make ci`) |
+| Line and branch points of the RTL, 110 runs of the three top-level and 19 unit testbenches under Verilator | lines 97.8 %, branches 97.1 % (target 90 %); the hidden-start run failed, one record dropped by a builder that the simulator run keeps | `make coverage` |
+| Cover points of the test plan (`dv/cover/points.txt`) | 88 of 89 hit (target every one); `cg_gate_state.cp_state.change_closed_closed` not hit | `make coverage` |
+| Whole check, fresh clone, empty HOME, eight cores | 100 checks passed; the 3 listed known issues failed as listed; `make coverage` failed (one Verilator run and one cover point, listed since); 49 minutes of wall time and 335 minutes of processor time (aim 30 and 240) | `.ci/run` (`make ci`) |
 
 The following table lists the cells, flops and macros of each unit in the
-same synthesis run (`make synth`). Per-port units are summed over the four
-ports. A unit can be synthesized alone with `make synth-unit UNIT=<module>`,
-under the unit constraints that the layout section describes.
+second whole-design run of the synthesis row above (`make synth`). Per-port
+units are summed over the four ports. A unit can be synthesized alone with
+`make synth-unit UNIT=<module>`, under the unit constraints that the layout
+section describes.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Port pipes (`isl_port_pipe`: parser, gate mirror, tracker, event and record builders) | 677,253 | 144,616 | 80 |
-| Trigger sequencers (`isl_trigger_seq`) | 186,329 | 14,212 | 0 |
-| FRER (`isl_frer`) | 160,520 | 32,126 | 96 |
-| Latency correlator (`isl_lat_corr`) | 130,498 | 31,702 | 72 |
-| Capture packer and staging (`isl_capture_packer`) | 93,163 | 22,367 | 32 |
-| Event lane (`isl_event_lane`) | 84,966 | 17,005 | 64 |
-| Statistics (`isl_stats`) | 68,825 | 11,980 | 4 |
-| DMA (`isl_dma`) | 49,159 | 12,635 | 1 |
-| Receivers (`isl_rx_port`) | 39,914 | 7,668 | 0 |
-| Time base and servos (`isl_time_base`) | 35,263 | 8,037 | 0 |
-| Event merger (`isl_event_merger`) | 22,293 | 3,609 | 64 |
-| Stream table (`isl_stream_id`) | 19,474 | 2,855 | 40 |
-| Receive FIFOs (`isl_async_fifo`) | 15,014 | 7,112 | 0 |
-| Registers (`isl_regs`) | 10,705 | 2,400 | 0 |
-| Configuration crossings (`isl_bus_sync`) | 7,149 | 2,661 | 0 |
-| Port time counters (`isl_port_time`) | 6,578 | 2,104 | 0 |
-| Register bus slices (`isl_rb_slice`) | 1,384 | 511 | 0 |
-| Trigger inputs (`isl_trig_in`) | 271 | 218 | 0 |
+| Port pipes (`isl_port_pipe`: parser, gate mirror, tracker, event and record builders) | 718,339 | 145,801 | 80 |
+| FRER (`isl_frer`) | 363,045 | 42,725 | 96 |
+| Trigger sequencers (`isl_trigger_seq`) | 183,651 | 17,794 | 0 |
+| Capture packer and staging (`isl_capture_packer`) | 121,929 | 30,016 | 32 |
+| Latency correlator (`isl_lat_corr`) | 119,486 | 31,035 | 72 |
+| Event lane (`isl_event_lane`) | 78,918 | 18,303 | 64 |
+| Statistics (`isl_stats`) | 66,792 | 11,980 | 4 |
+| DMA (`isl_dma`) | 48,902 | 12,634 | 1 |
+| Receivers (`isl_rx_port`) | 45,551 | 10,112 | 0 |
+| Time base and servos (`isl_time_base`) | 36,389 | 8,037 | 0 |
+| Receive FIFOs (`isl_async_fifo`) | 21,949 | 7,112 | 0 |
+| Stream table (`isl_stream_id`) | 20,366 | 2,855 | 40 |
+| Event merger (`isl_event_merger`) | 18,367 | 3,693 | 64 |
+| Registers (`isl_regs`) | 10,976 | 2,400 | 0 |
+| Configuration crossings (`isl_bus_sync`) | 7,195 | 2,661 | 0 |
+| Port time counters (`isl_port_time`) | 5,932 | 2,104 | 0 |
+| Register bus slices (`isl_rb_slice`) | 1,123 | 511 | 0 |
+| Trigger inputs (`isl_trig_in`) | 274 | 218 | 0 |
 | Synchronizers and reset synchronizers | 78 | 41 | 0 |
-| Glue logic of the top and of `isl_analysis` | 38,836 | 0 | 0 |
-| Total | 1,647,672 | 323,859 | 453 |
+| Glue logic of the top and of `isl_analysis` | 16,664 | 0 | 0 |
+| Total | 1,885,926 | 350,032 | 453 |
 
 ## Release
 
-Release 1.0 is withheld. The block has all its features and no known data
-corruption or hang, but the following items of the known issues stand against
-a release:
+Release 1.0 is withheld. The block has all its features and no known hang,
+but the following items of the known issues stand against a release:
 
-- The core clock is not shown to meet 2,560 ps for the whole design, and the
-  FRER unit, the event lane, the trigger sequencers and the capture packer
-  miss it alone in the stricter timing report. Three units did not close in
-  layout and four have not been laid out.
+- Two configuration applies with no mPacket between them on a port lose the
+  first for an mPacket stamped between their keys and taken after the second
+  pulse, and an apply made during a receive-domain reset is adopted before
+  its key. Both are data errors (`test-top-adopt-pending`,
+  `test-top-adopt-restart`).
+- The core clock does not meet 2,560 ps for the whole design (by 82 ps in the
+  estimate of the last whole-design run), and the trigger sequencers, the
+  capture packer, the FRER unit and the event lane miss it alone in the
+  stricter path report. Three units did not close in layout and four have not
+  been laid out.
+- `make coverage` fails on a record that one Verilator run drops and the
+  simulator's run keeps, for a reason not yet found, and on one cover point.
 - Two ports within about 25 ppm of the core clock disagree by up to 1.11 ns,
   over the 1.0 ns target.
-- Seven mutant rows are waived against a limit of two.
+- Four mutant rows are waived against a limit of two.
 
 ## Known issues
 
+- An adopting unit of a port (the receiver's configuration word, the
+  parser's groups, the preemption tracker and the record builder's banks)
+  holds one pending apply, and the next apply replaces it. On a port that
+  takes no mPacket between two applies, an mPacket stamped between the two
+  keys but taken after the second pulse runs under the values from before the
+  first apply (`test-top-adopt-pending`). The interface specification's
+  section on the receiver's configuration word states this replacement,
+  while its section on apply and settling promises that every unit has
+  adopted the previous values first. After a receive-domain reset, a word
+  applied during the reset is adopted by the first mPacket before its key,
+  so the receiver and the tracker disagree on preemption handling until the
+  key (`test-top-adopt-restart`). An idle port whose last apply lowered
+  LATCOMP stamps its line events with the older value until an mPacket
+  arrives, so they are released late (not tested). The design review's rows
+  AD-01 to AD-06 hold a reviewed change and its faults. The next plan adopts
+  a pending apply when its settling ends.
 - Below about 25 ppm of port clock offset the servo cannot observe a static
   sub-cycle phase within 100 us, so two ports can disagree by up to 1.11 ns,
   over the 1.0 ns target (`test-top-timing-sweep`).
-- Seven mutant rows are waived (`dv/mutants/waivers.txt`), five more than
-  the limit of two. Rows 61 and 64 are equal only under a rule of the unit
-  that feeds them (the receive FIFO's restart at a START, the parser result at
-  every END), which the checkers assert in simulation but no proof covers.
-  Row 16 rests on the record buffer's line pool rules, and the runs of row 18
-  reached no result. Rows 68 and 72 of the FRER unit change logic that cannot
-  be reached (a command position's passed bit, a lead index of 14 or more),
-  but their equivalence runs ran out of time. Row 69's run left the outputs
-  `lost` and `beyond` unproved, for a reason not yet found. Rows 34, 35, 55
-  and 73 are proved equivalent by `make mutants-equiv` and are not waivers.
-- The core clock's 2,560 ps is not shown met for the whole design. The last
-  whole-design `make synth` in the table above predates the changes that
-  carry the FRER chain state of the batch ahead and keep the event lane's
-  first keys in flops, and the whole design has not been synthesized since.
-  The units that miss alone under the unit constraints, by the stricter
-  timing report, are `isl_frer` (407 ps, in verdict stage V2's row build),
-  `isl_trigger_seq` (361 ps, from the chain stage's slot valid flags to a
-  sequencer's remaining count), `isl_capture_packer` (2,158 ps, in the
-  staging macros' address, measured before the packer's buffer ledger was
-  added) and `isl_event_lane` (178 ps, from the trigger input queue's head
-  key through the release decision to a queue's count). The estimates of all
-  four meet the period. Alone under the earlier half-period port budget, the
-  gate mirror met the period by the estimate (7 ps) and missed by 278 ps in
-  the stricter report, in the change sequencer's adder, and the receiver
-  missed by 30 ps on a path from port to port. The sequencers' count update
-  a cycle later was reviewed but not built, because the review found two
-  faults in it (TM-01, TM-02 in the design review), whose fixes are stated
-  there.
-- The staging RAM's address and control still fan out unregistered from the
-  line writer and the DMA's read port to the 32 staging macros, 1,381 ps short
-  in the last whole-design timing with longer wires and 2,158 ps short in
-  `make synth-unit UNIT=isl_capture_packer`. A version with these inputs
-  registered beside the macros was built and passed the packer's unit test
-  and the throughput test, but `test-integ-smoke` (seed 2) then found two
-  records of port 1 flagged unlocked after the port had locked again, so it
-  was taken out. The cause was not found.
-- The effective FRER timeouts formed with the GLOBAL_TMO value of the cycle
-  before are still computed in stages G, V1 and V2, although nothing reads
-  them since the chain state of the batch ahead is carried (TM-04).
-  Synthesis removes them.
+- Four mutant rows are waived (`dv/mutants/waivers.txt`), two more than the
+  limit. Row 16 rests on the record buffer's line pool rules, which the
+  record builder checker asserts in simulation but no proof covers. The runs
+  of row 18 reached no result. Rows 68 and 72 of the FRER unit change logic
+  that nothing reads (row offsets of positions whose passed bit is never
+  set, two lead bits above the lookup count), and their net-by-net runs did
+  not finish. Removing row 72's two unread bits cost the FRER unit 450 ps in
+  synthesis, so they stay. Row 61 is proved under the receiver's rule that a
+  START comes first after the FIFO opens, which is proved, but the receive
+  FIFO's order behind it is proved only to 50 steps, and that the FIFO never
+  refuses the first START after it opens is argued, not proved.
+- The core clock's 2,560 ps is not met for the whole design. The last
+  whole-design `make synth`, aimed at nine tenths of the period, missed it by
+  82 ps by its estimate, in the packer's buffer ledger, and its path report
+  missed the core clock by 377.9 ps on that path and the four receive clocks
+  by 42.6 to 204.2 ps, in the receiver's delineation state. The ledger's
+  sums and the sequencers' count stage were rebuilt after that run, and the
+  whole design has not been synthesized since. Alone, by the path report,
+  `isl_trigger_seq` misses by 142.2 ps (slot valid flags to a sequencer's
+  firing event time, with fan-out nets the report leaves unbuffered),
+  `isl_capture_packer` by 37.7 ps (the ledger's sum over closed buffers),
+  `isl_frer` by 19.6 ps (V2's row build) and `isl_event_lane` by 2.2 ps,
+  while their estimates meet the period with 204 to 304 ps to spare.
+  `isl_port_pipe` meets it in both. The stricter figures move by 100 ps
+  or more between netlists of nearly the same RTL.
 - The FRER row table, side array, request queue and write-back buffers, the
   packer's buffer ledger and the DMA's per-buffer storage are flop arrays,
   not RAM wrappers, because they are compared or read at several places in one
   cycle. The design document's section on flop arrays gives the reason for
   each of the other large flop groups.
-- `make ci` took 46 minutes of wall time and 309 minutes of processor time
+- `make ci` took 49 minutes of wall time and 335 minutes of processor time
   in a `.ci/run` from a fresh clone on eight cores, against the half hour and
-  240 processor minutes that CI aims at (it had taken 71 minutes and 429
-  processor minutes). Coverage took 46 minutes and 100 processor minutes, of
-  which the first 22 are the Verilator builds of the three top-level
-  testbenches, side by side with the other checks. The proofs took 33
-  minutes, of which the trigger sequencer's stage chain proofs took 22 and
-  17 minutes.
+  240 processor minutes that CI aims at. Every check now draws from one pool
+  of job slots, and coverage compiles its builds at -O1. Coverage took 49
+  minutes and 128 processor minutes, the proofs 21 and 38, the mutant runs
+  14 and 7, the equivalence runs 16 and 8, and the 98 test targets 152
+  processor minutes together.
+- `make coverage` fails. Its Verilator run of the hidden-start test (seed 33)
+  drops one record of port 0 in the record builder, which the simulator's
+  run of the same seed does not, and the cover point of a gate closed at both
+  octets with a list change inside the frame is not hit. The cause of either
+  was not found. Both passed in the run before this round's changes of the
+  gate mirror, the staging macros, the buffer ledger, the sequencers and the
+  coverage builds' optimization. It is listed in `dv/known_issues.txt`.
 - Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
   `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and `isl_stats`
   have been laid out and closed, all under the earlier unit constraints and
-  before the latest RTL changes of the receiver and the FRER unit.
+  before the latest RTL changes of the receiver, the gate mirror, the staging
+  macros' inputs, the FRER unit and the sequencers.
   `isl_event_merger` (64 macros) did not close in two attempts. Both were
   stopped in detailed routing, the second at 25 % core utilization with 7,871
   violations after three passes, 414.6 ps of setup and 16.6 ps of hold slack
@@ -338,8 +360,9 @@ a release:
   close in two attempts. The first routed clean, with its netlist proved
   equal to the RTL, but missed setup by 44.0 ps at WC (181.0 ps in total),
   with 15.2 ps of hold slack. The second, with its macros in columns in a
-  smaller die, was stopped in the repair after global routing. `isl_port_pipe`,
-  `isl_event_lane`, `isl_frer` and `isl_trigger_seq` have not been laid out.
+  smaller die, was stopped in the repair after global routing. Both predate
+  the registered staging macro inputs. `isl_port_pipe`, `isl_event_lane`,
+  `isl_frer` and `isl_trigger_seq` have not been laid out.
 - Under the earlier unit constraints a unit's inputs carried a minimum delay
   of 100 ps against the clock at the pin, while its flops saw the clock
   tree's latency, 337 to 624 ps in the first attempt at
@@ -351,15 +374,24 @@ a release:
   timed by any run. The clock crossings sit in the top level, which has not
   been laid out, so their one-period bounds have not been checked in a layout.
 - Formal proofs cover the receive FIFO, the record lane, the trigger
-  sequencer's stage chain, the capture packer, the event lane and the FRER
-  counter pipeline's request queue and write-back buffer, all bounded.
-  The event lane proofs run with two of its five sources delivering, because
-  the solver did not finish the first output cycle with three or five, and
-  they leave the lane's row-ready inputs free, so the hold of analyzed frame
-  ends for their rows is checked only in simulation. No proof covers FRER's
-  row table, verdict stages and state read-modify-write against serial
-  execution.
+  sequencer's stage chain, the capture packer, the event lane, the FRER
+  counter pipeline's request queue and write-back buffer and the FRER state's
+  read-modify-write, all bounded, and three rules that mutant proofs rely on
+  (parser result after every END, the record delay, the receiver's START
+  first), unbounded. The event lane proofs run with two of its five sources
+  delivering, because the solver did not finish the first output cycle with
+  three or five, and they leave the lane's row-ready inputs free, so the hold
+  of analyzed frame ends for their rows is checked only in simulation. The
+  FRER read-modify-write proof takes the rows of stage V2 as given, because
+  the solver did not finish with V2's chain in the model, and no row reaches
+  the state memory within its 10 cycles, so V2 and the write-back buffer
+  are checked against serial execution only in simulation, by the FRER
+  state checker. The capture packer proof holds the DMA error low.
 - A receiver can hold one start received without data waiting for delivery.
   A further `/S/` found while one waits, which needs two mPackets of fewer
   than 16 octets in a row, is not delineated and is counted in an error line
   event.
+- The simulator once stopped making progress in `test-unit-trigger_seq`
+  (seed 3) with an internal fault and ran for 29 minutes before it was
+  stopped. The same seed passed on every other run. The testbench's cycle
+  watchdog cannot end such a run, so only the CI time limit would.
