@@ -1400,14 +1400,19 @@ The following table gives the coverage figures.
 =====================  =========================  ===========
 Figure                 Result                     Target
 =====================  =========================  ===========
-line points            98.0 % (1,849 of 1,886)    90 %
-branch points          97.5 % (3,162 of 3,244)    90 %
-cover points hit       89 of 89                   every one
+line points            97.8 % (1,871 of 1,914)    90 %
+branch points          97.1 % (3,157 of 3,252)    90 %
+cover points hit       88 of 89                   every one
 =====================  =========================  ===========
 
 The run holds 33 tests of ``tb_top``, 11 of ``tb_trig`` and 7 of ``tb_anl`` on
 the seeds of their targets, and 59 runs of 19 unit testbenches on their seeds,
-110 runs in all, every one passing. Left out are the self-tests, which run
+110 runs in all. Every run passed except that of ``tb_top``'s hidden-start
+test (seed 33), which dropped one record of port 0 in its record builder that
+the simulator's run of the same seed keeps, and the cover point
+``cg_gate_state.cp_state.change_closed_closed`` was not hit. The cause of
+either was not found, so ``make coverage`` fails and is listed in
+``dv/known_issues.txt``. Left out are the self-tests, which run
 without the design, the timing tests, the LATCOMP limit tests and
 ``test-anl-sid`` for their length, ``test-trig-latency``,
 ``test-anl-frer-trig``, ``test-trig-step-gate``, the port reset tests of
@@ -1416,7 +1421,7 @@ and the unit testbenches ``frer`` and ``frer_counts``. The ``frer_verdict``
 testbench is in the runs, because it is the one that reaches the wrap of the
 sequence number behind the window. The longest runs start first, and the
 three top-level builds start ahead of the unit builds. No point is excluded.
-The target took 46 minutes of wall time and 100 minutes of processor time
+The target took 49 minutes of wall time and 128 minutes of processor time
 inside ``make ci``.
 
 The following table lists the files with the most points not reached and,
