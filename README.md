@@ -342,8 +342,9 @@ but the following items of the known issues stand against a release:
   run of the same seed does not, and the cover point of a gate closed at both
   octets with a list change inside the frame is not hit. The cause of either
   was not found. Both passed in the run before this round's changes of the
-  gate mirror, the staging macros, the buffer ledger, the sequencers and the
-  coverage builds' optimization. It is listed in `dv/known_issues.txt`.
+  gate mirror, the staging macros, the buffer ledger and the sequencers. The
+  hidden-start run fails the same way when built at Verilator's default -Os,
+  so the -O1 builds are not the cause. It is listed in `dv/known_issues.txt`.
 - Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
   `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and `isl_stats`
   have been laid out and closed, all under the earlier unit constraints and
