@@ -87,22 +87,7 @@ module isl_gate_step (
   localparam LW = `ISL_GM_LEN_W;
   localparam SQ = `ISL_GM_SQ_W;
 
-  // 32-bit add for the low half of the shared adder, upper 16 bits formed
-  // for both carries
-  function automatic [32:0] add_low;
-    input [31:0] augend;
-    input [31:0] addend;
-    input carry;
-    reg [16:0] low;
-    reg [16:0] high_zero;
-    reg [16:0] high_one;
-    begin
-      low       = {1'b0, augend[15:0]} + {1'b0, addend[15:0]} + {16'd0, carry};
-      high_zero = {1'b0, augend[31:16]} + {1'b0, addend[31:16]};
-      high_one  = {1'b0, augend[31:16]} + {1'b0, addend[31:16]} + 17'd1;
-      add_low   = {low[16] ? high_one : high_zero, low[15:0]};
-    end
-  endfunction
+  `include "isl_gate_add.vh"
 
   // Two's complement with the carry into the upper half taken from a zero
   // test of the lower half, not from a 64-bit chain
