@@ -24,9 +24,10 @@ if {[llength [get_ports -quiet core_clk]] == 0} {
 
     # Outputs to a flop of a neighbouring unit: the same 170 ps of wire and
     # that flop's setup time at the slow corner (up to 80 ps). Its hold time
-    # at the fast corner is under 10 ps.
+    # at the fast corner is under 10 ps and no wire is counted, which is a
+    # minimum output delay of -10 ps, written negative as the pins' hold is.
     set border_output_max 250
-    set border_output_min 10
+    set border_output_min -10
 
     create_clock -name clk -period $period [get_ports clk]
 
