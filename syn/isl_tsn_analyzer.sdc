@@ -30,23 +30,25 @@ if {[llength [get_ports -quiet core_clk]] == 0} {
     set border_output_min -10
 
     create_clock -name clk -period $period [get_ports clk]
-
-    # Neighbouring flops sit on the same tree as the unit's own, so border
-    # ports are timed against a virtual clock that arrives with the tree's
-    # delay. The virtual clock takes it as source latency, because a network
-    # latency on a virtual clock is dropped once the tree is built. The real
-    # clock takes it as network latency, which the built tree replaces.
-    create_clock -name unit_border -period $period
     set_clock_latency $tree_latency [get_clocks clk]
-    set_clock_latency -source $tree_latency [get_clocks unit_border]
     set_clock_uncertainty 50 [all_clocks]
 
+    # Neighbouring flops sit on the same tree as the unit's own, so border
+    # ports are timed against the clock's arrival at one of the unit's
+    # registers. Before the tree is built that arrival is the estimate above.
+    # After it, the arrival is that of the built tree at each corner, which a
+    # virtual clock with one latency cannot follow: the tree is about half as
+    # slow at BC as at WC.
+    set border_reference [lindex [all_registers -clock_pins] 0]
+    if {$border_reference eq ""} {
+        set border_reference [get_ports clk]
+    }
     set border_inputs [all_inputs -no_clocks]
     set border_outputs [all_outputs]
-    set_input_delay  -max $border_input_max  -clock unit_border $border_inputs
-    set_input_delay  -min $border_input_min  -clock unit_border $border_inputs
-    set_output_delay -max $border_output_max -clock unit_border $border_outputs
-    set_output_delay -min $border_output_min -clock unit_border $border_outputs
+    set_input_delay  -max $border_input_max  -clock clk -reference_pin $border_reference $border_inputs
+    set_input_delay  -min $border_input_min  -clock clk -reference_pin $border_reference $border_inputs
+    set_output_delay -max $border_output_max -clock clk -reference_pin $border_reference $border_outputs
+    set_output_delay -min $border_output_min -clock clk -reference_pin $border_reference $border_outputs
 
     # Ports that are pins of the block keep the block's delays, counted from
     # the clock at the pin as in the branch below.
