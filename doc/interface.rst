@@ -14,9 +14,7 @@ an AXI4-Lite slave.
 
 This document specifies what is seen at the ports and registers. The capture
 path of this release carries frames, fragments, errors and line events from the
-receivers to the ring. The header parser, gate mirror, preemption tracker,
-trigger sequencers, FRER analyzer, latency correlator and statistics are not
-built, and the trigger outputs rest low.
+receivers to the ring.
 
 2 Top-Level Ports
 =================
@@ -75,8 +73,11 @@ Port           Direction  Width  Description
 =============  =========  =====  ==============================================
 ``pps_in``     in         1      1PPS input, asynchronous
 ``pps_out``    out        1      1PPS output, on ``core_clk``
-``trig_in``    in         4      trigger inputs, asynchronous, not used yet
-``trig_out``   out        4      trigger outputs, held low in this release
+``trig_in``    in         4      trigger inputs, asynchronous, a rising edge
+                                 is a trigger-input event (18.3)
+``trig_out``   out        4      trigger outputs of the four sequencers, on
+                                 ``core_clk``, asserted at the fire time
+                                 (19.2.4)
 ``irq``        out        1      interrupt, level, active high
 =============  =========  =====  ==============================================
 
@@ -190,10 +191,15 @@ record header.
 Until the servo has acquired a port again, its first-octet times can be far
 from the core time. After a core reset alone the port time runs ahead, after
 a port reset it restarts from 0, and after a receive clock cut (3.3) it lies
-behind by the length of the cut. The record builder replaces such times as
-section 6.9 describes, so the port's records stay in non-decreasing time. The
-lock state of every port is readable in the STATUS register (section 10.5) and
-SRV_STATUS (section 11.6).
+behind by the length of the cut. The record builder replaces the times of the
+first two cases as section 6.9 describes, so the port's records stay in
+non-decreasing time. After a cut, the servo acquires the port again within 64
+receive cycles (two sample periods, section 4.7) after the clock returns. An
+mPacket that starts before then keeps a time that lags by the length of the
+cut, and its UNLOCKED flag shows the lock as it stood before the cut, because
+the acquisition clears it. The record lane raises such a time and sets LATE
+(7.5) when later records have left. The lock state of every port is readable in
+the STATUS register (section 10.5) and SRV_STATUS (section 11.6).
 
 4 Time
 ======
@@ -1231,8 +1237,8 @@ set. The last key is not changed by a late item, and the ring stays
 non-decreasing in time.
 
 A descriptor is late only when its port broke its bound, for example while its
-time servo is not yet locked. An apply that lowers or raises LATCOMP makes no
-descriptor late. The late counter MERGE_LATE (section 10) counts every late item, records and steps
+time servo is not yet locked or just after a receive clock cut (3.4). An apply
+that lowers or raises LATCOMP makes no descriptor late. The late counter MERGE_LATE (section 10) counts every late item, records and steps
 alike. It is 32 bits wide, wraps, and is cleared by the core reset. In normal
 operation it stays at zero.
 
@@ -1522,7 +1528,9 @@ MODE   Name                Behaviour in this release
 0      continuous ring     as described in this section
 1      triggered stop      as continuous until a stop trigger, then the
                            post-trigger count and the stop of 19.6.3
-2      filtered            as continuous, the record builders filter
+2      filtered            as continuous. The record builders filter the
+                           ports whose FILTER_EN is set, in this and every
+                           other mode (6.7)
 3      reserved            as continuous
 =====  ==================  ==============================================
 
@@ -1648,7 +1656,9 @@ page. A burst is issued when its whole page is committed in staging, or, for
 the last page, when the buffer's close is known and its last line is committed.
 At most 16 data bursts are outstanding (address issued, response not yet
 received). Because every data burst uses one ID, their responses return in
-order.
+order. While a descriptor is posted, the write address channel is free and no
+other burst waits to be issued, the address of a buffer's last burst is
+presented at most 5 core cycles after the buffer's close reaches the DMA.
 
 W beats follow the order of the write addresses. The DMA may present a burst's
 W beats before the slave accepts its address, and it presents one beat in every
@@ -1781,7 +1791,10 @@ open buffer (section 8.2). The DMA keeps writing every committed line and every
 buffer close it receives, as long as descriptors are posted, so no committed
 record is lost. STATUS.IDLE is set when staging holds no committed line, no
 buffer is in progress, no burst or entry is outstanding and no ``dma_buf_done``
-pulse is owed.
+pulse is owed. A buffer is in progress from its first burst, or from its close
+when that comes first, until its completion is written. Records of an open
+buffer that do not yet fill a 64-octet line are not committed, so IDLE can be 1
+while they wait.
 
 9.8 Reset
 ---------
@@ -1912,7 +1925,8 @@ presented in the first cycle after reset ends is accepted in that cycle.
 Every register takes its reset value, and the reset values of the port
 registers count as applied. Within two cycles after reset ends, the block issues
 one configuration apply with key 0 to the ports and core units, which therefore
-start from the reset values.
+start from the reset values. This apply sets no bit of APPLY_STATUS or
+IRQ_STATUS and starts no settling.
 
 10.5 Global registers
 ---------------------
@@ -2152,7 +2166,8 @@ Bit  Name           Description
 ===  =============  ===========================================================
 0    PPS_OUT_EN     ``pps_out`` generation enabled, ``pps_out`` low when clear
 1    PPS_IN_EN      rising edges of ``pps_in`` are captured
-2    PPS_IN_IRQ_EN  a capture sets STATUS.PPS_IN, which drives ``irq``
+2    PPS_IN_IRQ_EN  a capture sets STATUS.PPS_IN, which is the TIME source
+                    of IRQ_STATUS (13.1)
 ===  =============  ===========================================================
 
 The following table lists the bits of STATUS.
@@ -2165,7 +2180,8 @@ Bit    Name         Type  Description
 1      REFUSED      W1C   a SET or STEP command was refused because STEP_BUSY
                           was set
 2      PPS_IN       W1C   a 1PPS capture took place with PPS_IN_IRQ_EN set, and
-                          ``irq`` is high while this bit is set
+                          the TIME bit of IRQ_STATUS is set while this bit is
+                          set
 3      SLEW_ACTIVE  RO    SLEW_REMAIN is not 0
 4      PPS_SYNC     RO    the 1PPS output is finding its next second (11.5)
 11:8   EPOCH        RO    current step epoch
@@ -2539,7 +2555,7 @@ PTP            EtherType equal to ``PTP_TYPE`` (header at ``L3``), or a present
 
 The PTP result gives the message type (low nibble of header octet 0), the
 domain (octet 4) and the sequence ID (octets 30 and 31) of every PTP message,
-event or general. Every position the parser reads lies below 128 octets.
+event or general. Every header lies below octet 130.
 
 14.2.4 Traffic class
 ~~~~~~~~~~~~~~~~~~~~
@@ -2616,6 +2632,7 @@ Method       Complete when                   Key bits
                                              IPv6 address
 ===========  ==============================  ======================================
 
+Addresses are in network order, the first octet in the most significant bits.
 The address is the destination address, or the source address when ``SRC`` is
 set. For IPv6 the key holds the last eight octets of the address (the
 interface identifier), so two addresses that differ only in their upper 64
@@ -3322,8 +3339,10 @@ Offset  Name         Type  Reset        Description
         _HI
 0x040   INDEX        RW    0x00000000   [9:0] entry, bit 16 reads the
                                         operational bank instead of the admin
-0x044   GATES        RW    0x000000FF   write: gates for the next INTERVAL
-                                        write; read: gates of the entry
+0x044   GATES        RW    n/a          write: gates for the next INTERVAL
+                                        write, 0xFF after reset; read: gates of
+                                        the entry, undefined until the entry
+                                        is written
 0x048   INTERVAL     RW    n/a          write: stores GATES and the interval at
                                         INDEX of the admin bank and adds one to
                                         INDEX; read: interval of the entry
