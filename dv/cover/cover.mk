@@ -72,7 +72,6 @@ COV_UNITS ?= async_fifo bus_sync ram time_base regs dma stream_id gate_mirror pr
 # -----------------------------------------------------------------------------
 # The tests and seeds are those of the simulator's targets. Left out are the
 # self-tests without the design, the timing tests (100 us of settling each),
-# test-trig-latency and test-anl-frer-trig, which failed in both simulators,
 # the LATCOMP limit tests and test-anl-sid (4 M cycles).
 # The longest runs are listed first, so that they start first.
 COV_RUNS_top  := modes:26 dropend:27 smoke:1 throughput:2 silent:5 tie:6 step:7 bufends:8 timer:9 \
@@ -80,9 +79,9 @@ COV_RUNS_top  := modes:26 dropend:27 smoke:1 throughput:2 silent:5 tie:6 step:7 
                  stall:17 clockloss:18 config:19 closetable:24 preempt_errors:25 random:21 \
                  fragwrap:25 dropmix:28 dropwire:30 reset_open:29 gate:25 gate_change:26 gate_step:27 \
                  gate_late_accept:28 dropstall:31 axierr_markers:32 hidden_start:33
-COV_RUNS_trig := ontime:31 midframe:33 window:34 tin:35 late:36 step:37 stop:38 stop_axierr:39 \
+COV_RUNS_trig := ontime:31 latency:32 midframe:33 window:34 tin:35 late:36 step:37 stop:38 stop_axierr:39 \
                  reset_core:42 step_fire:44 edge_increment:45
-COV_RUNS_anl  := frer:51 stats:53 corr:54 sid_full:56 reset_core:57 step_all:58 roles:63
+COV_RUNS_anl  := frer:51 frer_trig:52 stats:53 corr:54 sid_full:56 reset_core:57 step_all:58 roles:63
 
 COV_ARGS_top_throughput := +traffic_ns=60000 +mixed_ns=20000
 COV_ARGS_top_modes      := +max_cycles=1500000
