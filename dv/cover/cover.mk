@@ -103,16 +103,22 @@ COV_RUN_ORDER   := $(filter $(COV_RUN_TARGETS),$(COV_LONG_RUNS)) $(filter-out $(
 
 # Every run is tried and the data of the passing ones is judged, so the
 # figures are reported even when a build or run fails. The target then fails.
-# The register headers come first, so that the three top-level builds can
-# start at once.
+# A run or cover point listed in the known issues (coverage:ITEM,ITEM) is
+# reported as known, and the last line then says whether every failure was
+# listed, which dv/scripts/run_checks.sh reads. The register headers come
+# first, so that the three top-level builds can start at once.
+COV_KNOWN_LINE := coverage: every failure is a listed known issue
+
 coverage: $(TOP_REGS) $(TRIG_REGS) $(ANL_REGS)
 	@rm -rf $(COV_DIR)/data && mkdir -p $(COV_DIR)/data
 	@$(MAKE) --no-print-directory -k $(COV_RUN_PARALLEL) cov-runs; runs=$$?; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat || exit 1; \
 	python3 dv/cover/cover_report.py $(COV_DIR)/merged.dat --points dv/cover/points.txt \
-	    --report $(COV_DIR)/report.txt --threshold $(COV_THRESHOLD); report=$$?; \
-	[ $$runs -eq 0 ] || echo "coverage: a build or run failed"; \
-	[ $$runs -eq 0 ] && [ $$report -eq 0 ]
+	    --report $(COV_DIR)/report.txt --threshold $(COV_THRESHOLD) --known dv/known_issues.txt \
+	    --data $(COV_DIR)/data --runs "$(COV_RUN_TARGETS)" $$([ $$runs -eq 0 ] || echo --runs-failed); \
+	report=$$?; \
+	[ $$report -ne 3 ] || echo "$(COV_KNOWN_LINE)"; \
+	[ $$report -eq 0 ]
 
 # The three top-level builds are the longest, so they are started ahead of
 # the unit builds.

@@ -9,7 +9,13 @@ parameter set and testbench, since each build names its hierarchy and its
 parameterized modules differently. The totals are
 also taken from the coverage tool's own summary of the same points, and the
 two must agree. Every cover point named in the points list must be present and
-hit, and no cover point may be missing from the list.
+hit, and no cover point may be missing from the list. Every run named on the
+command line must have left its data file.
+
+A run or cover point may be listed in the known issues as an item of the
+coverage target (coverage:ITEM,ITEM). Its failure is then reported as known,
+and the script exits with 3 (KNOWN_ONLY) when nothing else failed. A listed item
+that did not fail is reported too. Line and branch figures are never known.
 """
 
 import argparse
@@ -18,6 +24,10 @@ import os
 import re
 import subprocess
 import sys
+
+KNOWN_ONLY = 3
+KNOWN_TARGET = "coverage"
+RUN_PREFIX = "cov-run-"
 
 FIELD_SEP = "\x01"
 VALUE_SEP = "\x02"
@@ -43,6 +53,28 @@ def read_points_list(path):
     if not names:
         fail(f"{path}: no cover points listed")
     return names
+
+
+def read_known_items(path):
+    items = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if text.startswith("#") or not text.split():
+                continue
+            target, _, names = text.split()[0].partition(":")
+            if target != KNOWN_TARGET:
+                continue
+            if not names:
+                fail(f"{path}:{number}: {KNOWN_TARGET} listed without a run or cover point")
+            for name in names.split(","):
+                if not name or name in items:
+                    fail(f"{path}:{number}: empty or repeated item {name!r}")
+                items.append(name)
+    return items
+
+
+def run_data_name(run):
+    return run[len(RUN_PREFIX):].replace("-", "_") + ".dat"
 
 
 def read_database(path):
@@ -97,10 +129,29 @@ def main():
     parser.add_argument("--points", required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--threshold", type=float, required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--runs", required=True)
+    parser.add_argument("--runs-failed", action="store_true")
     args = parser.parse_args()
 
     listed = read_points_list(args.points)
+    known = read_known_items(args.known)
+    runs = args.runs.split()
+    if not runs:
+        fail("no runs named")
+    for run in runs:
+        if not run.startswith(RUN_PREFIX):
+            fail(f"run {run} is not a coverage run target")
+    for name in known:
+        if name not in runs and name not in listed:
+            fail(f"known issue item {name} is neither a coverage run nor a listed cover point")
     entries = read_database(args.database)
+
+    # Runs that left no data. A passing run always leaves its file.
+    expected = {run_data_name(run): run for run in runs}
+    present = set(name for name in os.listdir(args.data) if name.endswith(".dat"))
+    failed_runs = [run for name, run in expected.items() if name not in present]
 
     # Line and branch points of the RTL, without the instance name and the
     # parameter suffix that Verilator adds to a module's name
@@ -162,18 +213,36 @@ def main():
     lines.append("")
 
     failures = []
+    known_failures = []
     for name in listed:
         if name not in points:
             lines.append(f"MISSING  {name}")
             failures.append(f"cover point {name} not in the database")
         elif points[name] == 0:
             lines.append(f"UNHIT    {name}")
-            failures.append(f"cover point {name} not hit")
+            if name in known:
+                known_failures.append(name)
+            else:
+                failures.append(f"cover point {name} not hit")
         else:
             lines.append(f"HIT      {name} {points[name]}")
     for name in sorted(points):
         if name not in listed:
             failures.append(f"cover point {name} is not in {args.points}")
+
+    # Runs
+    for run in runs:
+        if run not in failed_runs:
+            continue
+        lines.append(f"FAILED   {run}")
+        if run in known:
+            known_failures.append(run)
+        else:
+            failures.append(f"run {run} failed or left no data")
+    for name in sorted(present - set(expected)):
+        failures.append(f"data file {name} belongs to no run")
+    if args.runs_failed and not failed_runs:
+        failures.append("a build or run failed, yet every run left its data")
 
     if line_figure < args.threshold:
         failures.append(f"line coverage {line_figure:.1f}% below {args.threshold:.0f}%")
@@ -186,10 +255,18 @@ def main():
     print(f"RESULT line coverage {line_figure:.1f}% ({totals['line'][0]}/{totals['line'][1]})")
     print(f"RESULT branch coverage {branch_figure:.1f}% ({totals['branch'][0]}/{totals['branch'][1]})")
     print(f"RESULT cover points hit {hit} of {len(listed)}")
+    print(f"RESULT runs passed {len(runs) - len(failed_runs)} of {len(runs)}")
     print(f"report {args.report}")
+    for name in known:
+        if name in known_failures:
+            print(f"coverage: known issue: {name}")
+        else:
+            print(f"coverage: listed but passed: {name}")
     for failure in failures:
         print(f"coverage: {failure}")
-    sys.exit(1 if failures else 0)
+    if failures:
+        sys.exit(1)
+    sys.exit(KNOWN_ONLY if known_failures else 0)
 
 
 if __name__ == "__main__":

@@ -4,14 +4,20 @@
 # =============================================================================
 # usage: run_checks.sh JOBS TARGET...
 # Targets start in the order given, so the longest should come first. A
-# target listed in dv/known_issues.txt may fail without failing the run. The
-# summary gives each target's wall time and CPU time (user plus system of
-# make and everything it started), then the totals.
+# target listed in dv/known_issues.txt may fail without failing the run. A
+# target listed with items (TARGET:ITEM,ITEM) judges its own items, and its
+# failure is known only when its log holds the line
+# "TARGET: every failure is a listed known issue". A listed target that
+# passes, and a listed item that its target reports as passed, are shown as
+# listed but passed. The summary gives each target's wall time and CPU time
+# (user plus system of make and everything it started), then the totals.
 set -u
 jobs=$1; shift
 root=$(pwd)
 results=$(mktemp -d)
-known=$(grep -v '^#' "$root/dv/known_issues.txt" 2>/dev/null | awk 'NF {print $1}')
+entries=$(grep -v '^#' "$root/dv/known_issues.txt" 2>/dev/null | awk 'NF {print $1}')
+known=$(echo "$entries" | grep -v ':')
+known_items=$(echo "$entries" | grep ':' | cut -d: -f1)
 run_start=$(date +%s)
 
 # One target
@@ -68,7 +74,7 @@ fi
 run_wall=$(( $(date +%s) - run_start ))
 
 # Summary
-passed=0; failed=0; known_failed=0; cpu_total=0
+passed=0; failed=0; known_failed=0; listed_passed=0; cpu_total=0
 minutes() { printf '%d:%02d' $(( $1 / 60 )) $(( $1 % 60 )); }
 
 printf '%-6s %-36s %8s %8s\n' result check wall cpu
@@ -84,17 +90,31 @@ for target in "$@"; do
     elif echo "$known" | grep -qx "$target"; then
         known_failed=$((known_failed + 1))
         label=KNOWN
+    elif echo "$known_items" | grep -qx "$target" &&
+        grep -qxF "$target: every failure is a listed known issue" "$results/$target.log"; then
+        known_failed=$((known_failed + 1))
+        label=KNOWN
     else
         failed=$((failed + 1))
         label=FAIL
     fi
     printf '%-6s %-36s %8s %8s\n' "$label" "$target" "$(minutes "$seconds")" "$(minutes "$cpu")"
+    if [ "$label" = PASS ] && echo "$known" | grep -qx "$target"; then
+        listed_passed=$((listed_passed + 1))
+        echo "    listed but passed"
+    fi
+    if echo "$known_items" | grep -qx "$target"; then
+        while read -r line; do
+            listed_passed=$((listed_passed + 1))
+            echo "    $line"
+        done < <(grep -F "$target: listed but passed: " "$results/$target.log")
+    fi
     if [ "$label" = FAIL ]; then
         tail -n 25 "$results/$target.log" | sed 's/^/    /'
     fi
 done
 printf '%-6s %-36s %8s %8s\n' "" "total ($pool)" "$(minutes "$run_wall")" "$(minutes "$cpu_total")"
-echo "known issues: $known_failed listed targets failed (dv/known_issues.txt)"
+echo "known issues: $known_failed listed targets failed, $listed_passed listed targets or items passed (dv/known_issues.txt)"
 echo "checks: $passed passed, $failed failed"
 rm -rf "$results"
 [ "$failed" -eq 0 ]
