@@ -1169,6 +1169,15 @@ testbench reaches all four and is one of the unit runs.
 is missing from the data, a point in the data that is not listed, an unparsed
 line of the data or a failed build or run fails the target.
 
+A run or cover point of a known issue is listed in ``dv/known_issues.txt`` as
+an item of the target (``coverage:RUN,POINT``, with runs named by their make
+target, such as ``cov-run-top-hidden_start-33``). A listed run that fails and a
+listed point that is not hit are reported as known, and ``make ci`` counts the
+target as a known failure only when every failure is such an item. Any other
+failed run or unhit point, and line or branch coverage below 90 %, fail it. A
+listed item that passes is shown as listed but passed in the target's output
+and in the summary of ``make ci``.
+
 The following table gives the groups of cover points.
 
 =======================  ==================================================
@@ -1411,13 +1420,15 @@ the seeds of their targets, and 59 runs of 19 unit testbenches on their seeds,
 test (seed 33), which dropped one record of port 0 in its record builder that
 the simulator's run of the same seed keeps, and the cover point
 ``cg_gate_state.cp_state.change_closed_closed`` was not hit. The cause of
-either was not found, so ``make coverage`` fails and is listed in
-``dv/known_issues.txt``. Left out are the self-tests, which run
-without the design, the timing tests, the LATCOMP limit tests and
-``test-anl-sid`` for their length, ``test-trig-latency``,
-``test-anl-frer-trig``, ``test-trig-step-gate``, the port reset tests of
-``tb_anl``, whose variants need plusargs that the coverage runs cannot give,
-and the unit testbenches ``frer`` and ``frer_counts``. The ``frer_verdict``
+either was not found, so ``make coverage`` fails, and that run and that point
+are listed in ``dv/known_issues.txt`` (2.6). Left out are the self-tests, which
+run without the design, the timing tests, the LATCOMP limit tests and
+``test-anl-sid`` for their length, ``test-trig-step-gate``, the port reset
+tests of ``tb_anl``, whose variants need plusargs that the coverage runs cannot
+give, and the unit testbenches ``frer`` and ``frer_counts``.
+``test-trig-latency`` (seed 32) and ``test-anl-frer-trig`` (seed 52) joined the
+runs after these figures were taken. Each passed alone on its coverage build,
+in 63 s and 57 s of wall time on a loaded machine. The ``frer_verdict``
 testbench is in the runs, because it is the one that reaches the wrap of the
 sequence number behind the window. The longest runs start first, and the
 three top-level builds start ahead of the unit builds. No point is excluded.
