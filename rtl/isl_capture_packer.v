@@ -43,6 +43,10 @@ module isl_capture_packer (
     input  wire                                  s_trig_late,
     input  wire                                  s_trig_stop,
     input  wire [                          31:0] cfg_post_count,
+    // waiting notice against the record lane
+    output wire                                  notice_valid,
+    output wire [               `ISL_TIME_W-1:0] notice_time,
+    input  wire                                  notice_passed,
     // DMA
     input  wire                                  s_stg_rd_valid,
     output wire                                  s_stg_rd_ready,
@@ -137,6 +141,9 @@ module isl_capture_packer (
       .s_trig_fire_time (s_trig_fire_time),
       .s_trig_late      (s_trig_late),
       .s_trig_stop      (s_trig_stop),
+      .notice_valid     (notice_valid),
+      .notice_time      (notice_time),
+      .notice_passed    (notice_passed),
       .m_item_valid     (c_valid),
       .m_item_ready     (c_take),
       .m_item_kind      (c_kind),

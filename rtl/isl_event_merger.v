@@ -31,6 +31,11 @@ module isl_event_merger #(
     input wire                   step_pending,
     input wire [`ISL_TIME_W-1:0] step_time,
 
+    // Trigger notice waiting at the packer
+    input  wire                   notice_valid,
+    input  wire [`ISL_TIME_W-1:0] notice_time,
+    output wire                   notice_passed,
+
     // Items to the packer
     output wire                       m_item_valid,
     input  wire                       m_item_ready,
@@ -356,6 +361,68 @@ module isl_event_merger #(
   endgenerate
 
   // =========================================================================
+  // Trigger notice
+  // =========================================================================
+  // The notice's key is its event time, behind a step at that time and ahead
+  // of every port. It is compared with the sources and bounds of the same
+  // cycle as the items are, so a pass covers every release from then on.
+  reg             notice_valid_reg;
+  reg  [  TW-1:0] notice_time_reg;
+  reg  [     2:0] notice_last_split_reg;
+  reg  [     2:0] notice_last_split_next;
+  wire [NSRC-1:0] notice_ahead;
+  wire [   P-1:0] notice_under_bound;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      notice_valid_reg <= 1'b0;
+    end else begin
+      notice_valid_reg <= notice_valid;
+    end
+  end
+
+  always @* begin
+    notice_last_split_next = split_before(notice_time, last_time_reg, 1'b1);
+  end
+
+  always @(posedge clk) begin
+    notice_time_reg       <= notice_time;
+    notice_last_split_reg <= notice_last_split_next;
+  end
+
+  generate
+    for (i = 0; i < NSRC; i = i + 1) begin : g_notice_src
+      reg [2:0] split_reg;
+      reg [2:0] split_next;
+
+      always @* begin
+        split_next = split_before(notice_time, src_time[i*TW+:TW], i != SRC_STEP);
+      end
+
+      always @(posedge clk) begin
+        split_reg <= split_next;
+      end
+
+      assign notice_ahead[i] = join_before(split_reg);
+    end
+
+    for (j = 0; j < P; j = j + 1) begin : g_notice_bound
+      reg [2:0] split_reg;
+      reg [2:0] split_next;
+
+      always @* begin
+        split_next = split_before(notice_time, bound[j*TW+:TW], 1'b1);
+      end
+
+      always @(posedge clk) begin
+        split_reg <= split_next;
+      end
+
+      assign notice_under_bound[j] = join_before(split_reg);
+    end
+  endgenerate
+
+  // =========================================================================
   // Decision stage
   // =========================================================================
   // Results compared against a state that a release has just changed are
@@ -375,8 +442,19 @@ module isl_event_merger #(
   reg                       out_space;
   reg                       all_before;
   reg                       all_bounds;
+  reg                       notice_clear;
+  reg                       notice_go;
+  reg                       notice_passed_reg;
   integer                   k;
   integer                   q;
+
+  // A passed notice moves the last key to its own, so a descriptor that
+  // breaks its bound after the TRIGGER record is placed is late.
+  always @* begin
+    notice_clear = notice_valid_reg & cmp_warm_reg & (&(notice_ahead | ~cmp_valid_reg)) &
+        (&(notice_under_bound | cmp_valid_reg[NSRC-1:1]));
+    notice_go = notice_clear & ~stale_reg & ~join_before(notice_last_split_reg);
+  end
 
   always @* begin
     for (k = 0; k < NSRC; k = k + 1) begin
@@ -411,12 +489,15 @@ module isl_event_merger #(
       release_port = release_port | ({`ISL_PORT_W{winner[k+1]}} & k[`ISL_PORT_W-1:0]);
     end
 
-    stale_next     = release_now;
+    stale_next     = release_now | notice_go;
     last_time_next = last_time_reg;
     last_rank_next = last_rank_reg;
     if (release_now && !release_late) begin
       last_time_next = release_time;
       last_rank_next = release_rank;
+    end else if (notice_go) begin
+      last_time_next = notice_time_reg;
+      last_rank_next = {RANK_W{1'b0}};
     end
   end
 
@@ -425,15 +506,19 @@ module isl_event_merger #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stale_reg     <= 1'b0;
-      last_time_reg <= {TW{1'b0}};
-      last_rank_reg <= {RANK_W{1'b0}};
+      stale_reg         <= 1'b0;
+      last_time_reg     <= {TW{1'b0}};
+      last_rank_reg     <= {RANK_W{1'b0}};
+      notice_passed_reg <= 1'b0;
     end else begin
-      stale_reg     <= stale_next;
-      last_time_reg <= last_time_next;
-      last_rank_reg <= last_rank_next;
+      stale_reg         <= stale_next;
+      last_time_reg     <= last_time_next;
+      last_rank_reg     <= last_rank_next;
+      notice_passed_reg <= notice_clear;
     end
   end
+
+  assign notice_passed = notice_passed_reg;
 
   // =========================================================================
   // Output queue

@@ -32,6 +32,10 @@ module isl_pk_intake (
     input  wire [    `ISL_TIME_W-1:0] s_trig_fire_time,
     input  wire                       s_trig_late,
     input  wire                       s_trig_stop,
+    // queue head against the record lane
+    output wire                       notice_valid,
+    output wire [    `ISL_TIME_W-1:0] notice_time,
+    input  wire                       notice_passed,
     // items in linear time
     output wire                       m_item_valid,
     input  wire                       m_item_ready,
@@ -88,6 +92,11 @@ module isl_pk_intake (
   wire th_stop = trig_head[0];
   wire trig_push = s_trig_valid && !trig_full;
   wire trig_pop;
+
+  // The lane's pass answers the head of two cycles before, so it counts only
+  // once the head has stayed that long.
+  reg [1:0] head_age_reg;
+  wire head_settled = (head_age_reg == 2'd2);
 
   always @(posedge clk) begin
     if (trig_push) begin
@@ -180,7 +189,8 @@ module isl_pk_intake (
   wire item_after = item_step_reg ? (item_time_reg > th_time) : (item_time_reg >= th_time);
   wire a_after = a_is_step ? (a_time_reg > th_time) : (a_time_reg >= th_time);
   wire trig_behind = item_passed_reg && item_after;
-  wire trig_due = trig_any && (trig_behind || (a_valid_reg && a_after));
+  wire lane_passed = notice_passed && head_settled && !a_valid_reg && !s_item_valid;
+  wire trig_due = trig_any && (trig_behind || (a_valid_reg && a_after) || lane_passed);
   wire inject = stop_due_reg || trig_due;
   wire inject_stop = stop_due_reg;
   wire start_stop = !inject_stop && th_stop && cfg_mode ==
@@ -238,6 +248,7 @@ module isl_pk_intake (
       trig_wr_reg     <= {(NQAW + 1) {1'b0}};
       trig_rd_reg     <= {(NQAW + 1) {1'b0}};
       trig_lost_reg   <= 1'b0;
+      head_age_reg    <= 2'd0;
       item_passed_reg <= 1'b0;
       stop_armed_reg  <= 1'b0;
       stop_due_reg    <= 1'b0;
@@ -277,6 +288,11 @@ module isl_pk_intake (
         trig_rd_reg <= trig_rd_reg + 1'b1;
       end
       trig_lost_reg <= s_trig_valid && trig_full;
+      if (!trig_any || trig_pop) begin
+        head_age_reg <= 2'd0;
+      end else if (!head_settled) begin
+        head_age_reg <= head_age_reg + 2'd1;
+      end
 
       if (b_load) begin
         item_passed_reg <= 1'b1;
@@ -384,6 +400,8 @@ module isl_pk_intake (
   // =========================================================================
   // Outputs
   // =========================================================================
+  assign notice_valid     = trig_any;
+  assign notice_time      = th_time;
   assign m_item_valid     = c_valid_reg;
   assign m_item_kind      = c_kind_reg;
   assign m_item_port      = c_port_reg;

@@ -508,6 +508,9 @@ module isl_tsn_analyzer (
   wire [ `ISL_REC_LEN_W-1:0] item_len;
   wire                       item_late;
   wire [             TW-1:0] rec_release_point;
+  wire                       notice_valid;
+  wire [             TW-1:0] notice_time;
+  wire                       notice_passed;
 
   isl_event_merger u_event_merger (
       .clk          (core_clk),
@@ -523,6 +526,9 @@ module isl_tsn_analyzer (
       .wm_time      (wm_time),
       .step_pending (step_pending),
       .step_time    (step_time),
+      .notice_valid (notice_valid),
+      .notice_time  (notice_time),
+      .notice_passed(notice_passed),
       .m_item_valid (item_valid),
       .m_item_ready (item_ready),
       .m_item_kind  (item_kind),
@@ -575,6 +581,9 @@ module isl_tsn_analyzer (
       .s_trig_late      (fire_late),
       .s_trig_stop      (fire_stop),
       .cfg_post_count   (post_count),
+      .notice_valid     (notice_valid),
+      .notice_time      (notice_time),
+      .notice_passed    (notice_passed),
       .s_item_valid     (item_valid),
       .s_item_ready     (item_ready),
       .s_item_kind      (item_kind),

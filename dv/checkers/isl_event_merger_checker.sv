@@ -35,7 +35,9 @@ module isl_event_merger_checker #(
     input logic                                  warm,
     input logic [               `ISL_TIME_W-1:0] rt_reg,
     input logic                                  rt_neg_reg,
-    input logic [    `ISL_PORTS*`ISL_TIME_W-1:0] idle_bound
+    input logic [    `ISL_PORTS*`ISL_TIME_W-1:0] idle_bound,
+    input logic                                  notice_go,
+    input logic [               `ISL_TIME_W-1:0] notice_time
 );
 
   localparam P = `ISL_PORTS;
@@ -54,6 +56,48 @@ module isl_event_merger_checker #(
   assign item_take = m_item_valid & m_item_ready;
 
   // -------------------------------------------------------------------------
+  // Passed notices
+  // -------------------------------------------------------------------------
+  // A notice that the lane passes takes the last key in release order, so
+  // it counts only after the items released before it, which may still be
+  // in the output queue.
+  typedef struct {
+    logic [TW-1:0] t;
+    int            left;
+  } mark_t;
+
+  mark_t         marks            [$];
+  int            in_queue;
+  logic          mark_due;
+  logic [TW-1:0] mark_time;
+  logic [TW-1:0] before_time;
+  logic          before_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marks.delete();
+      in_queue  <= 0;
+      mark_due  <= 1'b0;
+      mark_time <= '0;
+    end else begin
+      in_queue <= in_queue + int'(|go) - int'(item_take);
+      while (marks.size() != 0 && marks[0].left == 0) void'(marks.pop_front());
+      if (item_take) foreach (marks[m]) marks[m].left--;
+      if (notice_go) marks.push_back('{notice_time, in_queue - int'(item_take)});
+      mark_due <= 1'b0;
+      foreach (marks[m]) begin
+        if (marks[m].left == 0) begin
+          mark_due  <= 1'b1;
+          mark_time <= marks[m].t;
+        end
+      end
+    end
+  end
+
+  assign before_time = mark_due ? mark_time : prev_time;
+  assign before_seen = mark_due | prev_seen;
+
+  // -------------------------------------------------------------------------
   // Reference state
   // -------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -65,6 +109,9 @@ module isl_event_merger_checker #(
       if (item_take) begin
         prev_seen <= 1'b1;
         prev_time <= m_item_time;
+      end else if (mark_due) begin
+        prev_seen <= 1'b1;
+        prev_time <= mark_time;
       end
       if (!step_pending) begin
         step_again_ok <= 1'b1;
@@ -119,12 +166,12 @@ module isl_event_merger_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(go));
 
   a_time_order :
-  assert property (@(posedge clk) disable iff (!rst_n) item_take && prev_seen |->
-        m_item_time >= prev_time);
+  assert property (@(posedge clk) disable iff (!rst_n) item_take && before_seen |->
+        m_item_time >= before_time);
 
   a_late_raised :
-  assert property (@(posedge clk) disable iff (!rst_n) item_take && m_item_late && prev_seen |->
-        m_item_time == prev_time);
+  assert property (@(posedge clk) disable iff (!rst_n) item_take && m_item_late && before_seen |->
+        m_item_time == before_time);
 
   a_step_once :
   assert property (@(posedge clk) disable iff (!rst_n) item_take &&
@@ -172,6 +219,8 @@ module isl_event_merger_checker #(
   logic [ 2:0]  item_rank;
   logic [TW-1:0] last_key_time;
   logic [ 2:0]  last_key_rank;
+  logic [TW-1:0] key_time;
+  logic [ 2:0]  key_rank;
   logic         head_match;
   logic         head_present;
   int           steps_in;
@@ -179,6 +228,8 @@ module isl_event_merger_checker #(
   logic         step_seen;
 
   assign item_rank = (m_item_kind == `ISL_ITEM_STEP) ? 3'd0 : {1'b0, m_item_port} + 3'd1;
+  assign key_time  = mark_due ? mark_time : last_key_time;
+  assign key_rank  = mark_due ? 3'd0 : last_key_rank;
 
   always_comb begin
     head_present = 1'b0;
@@ -211,6 +262,9 @@ module isl_event_merger_checker #(
       if (item_take && !m_item_late) begin
         last_key_time <= m_item_time;
         last_key_rank <= item_rank;
+      end else if (mark_due) begin
+        last_key_time <= mark_time;
+        last_key_rank <= 3'd0;
       end
       step_seen <= step_pending;
       if (step_pending && !step_seen) steps_in <= steps_in + 1;
@@ -220,12 +274,11 @@ module isl_event_merger_checker #(
 
   a_key_forward :
   assert property (@(posedge clk) disable iff (!rst_n) item_take && !m_item_late |->
-        m_item_time > last_key_time ||
-        (m_item_time == last_key_time && item_rank >= last_key_rank));
+        m_item_time > key_time || (m_item_time == key_time && item_rank >= key_rank));
 
   a_late_at_last_key :
   assert property (@(posedge clk) disable iff (!rst_n) item_take && m_item_late |->
-        m_item_time == last_key_time);
+        m_item_time == key_time);
 
   a_record_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -327,7 +380,9 @@ bind isl_event_merger isl_event_merger_checker #(
     .warm        (warm_reg[WARM_W-1]),
     .rt_reg      (rt_reg),
     .rt_neg_reg  (rt_neg_reg),
-    .idle_bound  ({g_port[3].idle_reg, g_port[2].idle_reg, g_port[1].idle_reg, g_port[0].idle_reg})
+    .idle_bound  ({g_port[3].idle_reg, g_port[2].idle_reg, g_port[1].idle_reg, g_port[0].idle_reg}),
+    .notice_go   (notice_go),
+    .notice_time (notice_time_reg)
 );
 
 bind isl_desc_fifo isl_desc_fifo_checker #(

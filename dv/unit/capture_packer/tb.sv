@@ -81,6 +81,9 @@ module tb;
     reg                          trig_late = 1'b0;
     reg                          trig_stop = 1'b0;
     reg  [                 31:0] post_count = '0;
+    wire                         notice_valid;
+    wire [               TW-1:0] notice_time;
+    reg                          notice_passed = 1'b0;
 
     reg                          dma_running = 1'b1;
     reg                          dma_buf_done = 1'b0;
@@ -122,6 +125,9 @@ module tb;
         .s_trig_late      (trig_late),
         .s_trig_stop      (trig_stop),
         .cfg_post_count   (post_count),
+        .notice_valid     (notice_valid),
+        .notice_time      (notice_time),
+        .notice_passed    (notice_passed),
         .s_stg_rd_valid   (stg_rd_valid),
         .s_stg_rd_ready   (stg_rd_ready),
         .s_stg_rd_line    (stg_rd_line),
