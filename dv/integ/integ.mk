@@ -1,5 +1,5 @@
 # =============================================================================
-# integ.mk : whole-design integration tests
+# integ.mk : integration tests
 # =============================================================================
 
 INTEG_NAMES := $(sort $(patsubst dv/integ/%/files.f,%,$(wildcard dv/integ/*/files.f)))
