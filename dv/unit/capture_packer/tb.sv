@@ -1984,6 +1984,7 @@ module tb;
         phase_triggered_stop();
         phase_triggered_stop_error();
         phase_notice_queue_full();
+        phase_notice_lane_pass();
 
         $display("INFO records wrapping in a record buffer: %0d", rb_wrapped);
         $display("RESULT checks %0d, mismatches %0d", checks, errors);

@@ -335,3 +335,87 @@
             fail($sformatf("notice queue full: %0d TRIGGER markers placed", m_triggers_placed - placed0));
         $display("INFO notices lost at the full queue: %0d", m_notices_lost - lost0);
     endtask
+
+    // The record lane's pass of the waiting notice, two cycles after the
+    // head it answers, as the lane gives it
+    bit [TW-1:0] lane_bound = '0;
+    bit          lane_bound_on = 0;
+    reg          lane_pass_d1 = 1'b0;
+
+    always @(posedge clk) begin
+        lane_pass_d1  <= rst_n && lane_bound_on && notice_valid && notice_time <= lane_bound;
+        notice_passed <= lane_pass_d1;
+    end
+
+    task automatic pass_lane(input bit [TW-1:0] t);
+        lane_bound = t;
+        lane_bound_on = 1;
+        while (m_notice_q.size() != 0 && m_notice_q[0].t <= t) model_trigger_marker(m_notice_q.pop_front());
+    endtask
+
+    // Notices that no later lane item reaches are placed once the lane
+    // passes them, behind any record below them still in flight, and a pass
+    // of one notice never places the next
+    task automatic phase_notice_lane_pass();
+        int unsigned placed0;
+        int unsigned held;
+        bit [TW-1:0] t;
+        cfg_buf_size = 9'd1;
+        m_cap = 512;
+        cfg_mode = 2'd0;
+        wait_drained();
+        placed0 = m_triggers_placed;
+        held = 0;
+        for (int k = 0; k < 24; k++) begin
+            repeat ($urandom_range(0, 6)) send_record($urandom_range(0, 3), $urandom_range(4, 20));
+            t = t_mono + {64'd50, 16'($urandom)};
+            last_trig_t = t;
+            send_trigger(k % 4, t, 100 + k, 0, 0);
+            case (k % 3)
+                0: begin
+                    wait_lane_empty();
+                    wait_cycles(6);
+                    checks++;
+                    if (!notice_valid || notice_time != t) fail("lane pass: notice not presented to the lane");
+                    pass_lane(t);
+                end
+                1: begin
+                    send_record($urandom_range(0, 3), $urandom_range(4, 20));
+                    while (!item_valid) @(posedge clk);
+                    pass_lane(t);
+                end
+                default: begin
+                    wait_lane_empty();
+                    pass_lane(t);
+                    wait_cycles(1);
+                    t_mono = t + {64'd200, 16'd0};
+                    last_trig_t = t_mono;
+                    send_trigger((k + 1) % 4, t_mono, 90, 0, 0);
+                    held++;
+                end
+            endcase
+            // the lane releases nothing below a notice it has passed
+            if (t_mono < t) t_mono = t;
+            for (int c = 0; c < 2000 && notice_valid && notice_time == t; c++) @(posedge clk);
+            checks++;
+            if (notice_valid && notice_time == t) fail($sformatf("lane pass %0d: notice not placed", k));
+            if (k % 3 == 2) begin
+                wait_cycles(8);
+                checks++;
+                if (!notice_valid || notice_time != t_mono)
+                    fail($sformatf("lane pass %0d: the next notice placed by a pass of the one before", k));
+            end
+            lane_bound_on = 0;
+            wait_cycles(2);
+            if (k % 3 == 2) begin
+                t_mono = t_mono + {64'd1, 16'd0};
+                send_record($urandom_range(0, 3), $urandom_range(4, 20));
+            end
+        end
+        repeat (10) send_record($urandom_range(0, 3), $urandom_range(4, 20));
+        flush_and_check("notice lane pass");
+        checks++;
+        if (m_triggers_placed - placed0 != 24 + held)
+            fail($sformatf("notice lane pass: %0d TRIGGER markers placed", m_triggers_placed - placed0));
+        $display("INFO notices placed by the lane's pass: %0d, held for a later record: %0d", 24, held);
+    endtask
