@@ -313,6 +313,20 @@ record below that time and before every record at or above it. An item that
 arrives behind the lane's last released time is released with that time and the
 late flag.
 
+The packer presents the head of its trigger notice queue to the merger
+(``notice_valid``, ``notice_time``). The merger compares the event time with
+its sources and port bounds in the compare stage of the items, and asserts
+``notice_passed`` two cycles later when every queue head and the pending step
+lie at or after the notice's key and every port without a queued descriptor
+has a bound at or above it. The packer takes a pass only for a head that has
+stayed at the head for those two cycles, and only while no item is in its
+intake stage or on the merger's output, because such an item was released
+before the compare. A pass of a notice above the merger's last key also
+raises the last key to the notice's key, unless an item that is not late is
+released in the same cycle, and makes the next cycle stale. A descriptor that
+breaks its bound after the pass is therefore released late at the notice's
+time.
+
 4.6 Step hand-over
 ------------------
 

@@ -1209,6 +1209,16 @@ and ``L_max`` is the largest lag of the four ports. A silent port never holds
 the lane for longer than its lag. With LATCOMP at zero its lag (80 ns) is below
 ``D_rec``, so it adds no wait at all.
 
+The lane also passes the trigger notice at the head of the packer's queue
+(8.11). Its key is its event time, behind a STEP item at that time and ahead of
+every record at it. The lane passes the notice once every queue head and the
+pending step lie at or after that key and every port without a queued
+descriptor has a bound at or above the event time. ``D_rec``
+does not apply to a notice. With the packer ready and no backlog, the TRIGGER
+record of a notice that reached the packer within ``D_rec`` of its event is
+formed within ``D_rec`` + ``T_max`` + ``L_max`` + 12 core cycles of the event
+time, also while every port is idle.
+
 7.4 Steps
 ---------
 
@@ -1223,15 +1233,18 @@ step instant.
 7.5 Late items
 --------------
 
-The lane's last key is the key of the last item released that was not late. It
-is zero after reset. An item whose key is below the last key is late. A late
-item is released at once, ahead of the checks of 7.2, with its time raised to
-the time of the last key and the late flag of its record header (section 6)
-set. The last key is not changed by a late item, and the ring stays
-non-decreasing in time.
+The lane's last key is the key of the last item released that was not late,
+or the key of a trigger notice that the lane passed after that item when the
+notice's key is the higher. It is zero after reset. An item whose key is below
+the last key is late. A late item is released at once, ahead of the checks of
+7.2, with its time raised to the time of the last key and the late flag of its
+record header (section 6) set. The last key is not changed by a late item, and
+the ring stays non-decreasing in time.
 
 A descriptor is late only when its port broke its bound, for example while its
-time servo is not yet locked. An apply that lowers or raises LATCOMP makes no
+time servo is not yet locked. Such a descriptor that arrives after a notice was
+passed is raised to at least the notice's time, so it follows the TRIGGER
+record. An apply that lowers or raises LATCOMP makes no
 descriptor late. The late counter MERGE_LATE (section 10) counts every late item, records and steps
 alike. It is 32 bits wide, wraps, and is cleared by the core reset. In normal
 operation it stays at zero.
@@ -1579,10 +1592,13 @@ reach the packer.
 -------------------------
 
 The packer holds up to eight trigger notices that wait for their place in lane
-order. A notice leaves the queue when its TRIGGER record is formed, once a lane
-item at or after its event time has reached the packer's intake stage. With no
-such lane item (every port idle, for example) the notices wait, and eight
-firings can fill the queue.
+order. The notice at the head leaves the queue when its TRIGGER record is
+formed. This happens once a lane item at or after its event time has reached
+the packer's intake stage, or once the record lane has passed the notice (7.3)
+and no lane item is in the intake stage or waiting to enter it. A notice that
+no lane item follows, for example while every port is idle, therefore waits no
+longer than the bound of 7.3. Eight firings that come faster than the lane
+passes them fill the queue.
 
 A notice presented while eight notices wait is lost. It places no TRIGGER
 record and starts no triggered stop. The packer counts it as a dropped record
@@ -4386,8 +4402,9 @@ deciding event, plus up to three cycles when several sequencers decide
 together.
 The packer takes it into an eight-entry queue in the cycle it is presented,
 and compares the queue head with the item in its intake stage in the next
-cycle. Up to eight notices wait for their place. A notice that finds the queue
-full is lost and counted in PK_DROPS and PK_DROP_OCTETS (section 8.11).
+cycle. A head that no lane item reaches is placed when the record lane passes
+it (7.3). Up to eight notices wait for their place. A notice that finds the
+queue full is lost and counted in PK_DROPS and PK_DROP_OCTETS (section 8.11).
 
 19.6.3 Triggered stop
 ~~~~~~~~~~~~~~~~~~~~~

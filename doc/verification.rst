@@ -657,7 +657,9 @@ capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER
                       markers lost to a DMA error (some read after it), steps at
                       and before trigger times, notices placed behind a step, a
                       step inside the post-trigger count, the restart after an
-                      error while dropped records keep arriving
+                      error while dropped records keep arriving, notices placed
+                      by the lane's pass behind a record still in flight and
+                      never by the pass of the notice before
 dma                   descriptors, bursts, completions, errors, throughput
 regs                  every register, apply, unit windows, first cycle after reset
 hdr_parser            every header form from scapy cases, comparators at every
@@ -714,6 +716,16 @@ lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapsho
                       an apply that only watermark tokens reach before the next
                       apply replaces its values
 ====================  ==============================================================
+
+``make test-integ-lane_notice`` runs the record lane and the capture packer
+together, with models of the record builders, the record buffers and the DMA
+and both bound checkers. Trigger notices arrive 100 ns after their events,
+which come while every port is idle, during a long mPacket that started before
+the event, before a long mPacket, ahead of a descriptor that breaks its bound
+and at a step instant. Each TRIGGER record must reach the DMA in a buffer close
+within the wait bound of the interface specification, section 7.3, plus the
+close timer of 1,000 cycles, with its words and its place in the ring as
+section 19.6.1 gives them.
 
 2.4 Formal proofs
 -----------------
@@ -870,7 +882,8 @@ late rule covers. The core reset is asserted in the first cycle only, so a
 reset in mid-traffic is left to the unit test. ``event_merger-merger_reach``
 first reaches a STEP item at cycle 7, a late record at cycle 9 and the third
 record of one port at cycle 11. The wait bound of the record lane is not
-proved.
+proved. The trigger notice input is held low, so the pass of a notice and its
+raise of the last key are left to the simulations.
 
 The trigger sequencer proof ``trigger_seq-chain_fire`` drives one sequencer's
 stage chain (``isl_trg_chain``) at its ports. The batch, the precomputed match
