@@ -189,6 +189,9 @@ module isl_pk_intake (
   wire item_after = item_step_reg ? (item_time_reg > th_time) : (item_time_reg >= th_time);
   wire a_after = a_is_step ? (a_time_reg > th_time) : (a_time_reg >= th_time);
   wire trig_behind = item_passed_reg && item_after;
+
+  // An item at the intake or on the lane's output was released before the
+  // lane's pass, and may lie below the notice, so it goes first.
   wire lane_passed = notice_passed && head_settled && !a_valid_reg && !s_item_valid;
   wire trig_due = trig_any && (trig_behind || (a_valid_reg && a_after) || lane_passed);
   wire inject = stop_due_reg || trig_due;
