@@ -1989,6 +1989,8 @@ module tb_top;
 
   `include "tb_top_adopt.svh"
 
+  `include "tb_top_load.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -2042,6 +2044,8 @@ module tb_top;
       "axierr_markers": test_axierr_markers();
       "reset_open":   test_reset_open();
       "preempt_errors": test_preempt_errors();
+      "longmix":      test_longmix();
+      "cut_reset":    test_cut_reset();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

@@ -28,7 +28,7 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-dropstall test-top-axierr-markers test-top-hidden-start \
              test-top-reset-open \
              test-top-preempt-errors test-top-adopt-pending \
-             test-top-adopt-restart
+             test-top-adopt-restart test-top-longmix test-top-longmix-ideal test-top-cut-reset
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -137,6 +137,20 @@ test-top-adopt-pending:
 
 test-top-adopt-restart:
 	$(call top_run,adopt_restart,35,+max_cycles=700000)
+
+# Four ports at line rate, one express frame of 2,000 to 9,216 octets among
+# twenty short ones, against a host that takes 80% of beats and answers
+# every burst after 2 us
+test-top-longmix:
+	$(call top_run,longmix,36,)
+
+# The same against a host that takes every beat and answers after one cycle
+test-top-longmix-ideal:
+	$(call top_run,longmix,38,+ideal_slave)
+
+# Core reset while port 2's receive clock is stopped between mPackets
+test-top-cut-reset:
+	$(call top_run,cut_reset,37,)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
