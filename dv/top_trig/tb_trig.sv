@@ -651,6 +651,8 @@ module tb_trig;
 
 `include "tb_trig_edge.svh"
 
+`include "tb_trig_load.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ontime";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -675,6 +677,8 @@ module tb_trig;
       "reset_core": test_reset_core();
       "step_fire": test_step_fire();
       "edge_increment": test_edge_increment();
+      "idle_trigger": test_idle_trigger();
+      "latcomp_spread": test_latcomp_spread();
       default:     $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(100);

@@ -18,7 +18,8 @@ TRIG_TESTS := test-trig-selftest test-trig-ontime test-trig-latency test-trig-mi
               test-trig-window test-trig-tin test-trig-late test-trig-step test-trig-step-gate \
               test-trig-stop \
               test-trig-stop-axierr test-trig-latcomp-lane test-trig-latcomp-marker \
-              test-trig-reset-core test-trig-step-fire test-trig-edge-increment
+              test-trig-reset-core test-trig-step-fire test-trig-edge-increment \
+              test-trig-idle test-trig-latcomp-spread test-trig-latcomp-rated
 
 .PHONY: $(TRIG_TESTS) test-trig
 
@@ -75,3 +76,17 @@ test-trig-step-fire:
 
 test-trig-edge-increment:
 	$(call trig_run,edge_increment,45,)
+
+# One trigger-input edge while every port is idle for 15 us
+test-trig-idle:
+	$(call trig_run,idle_trigger,46,)
+
+# LATCOMP 5,000 ns on port 0 and 0 on ports 1 to 3, 60 frames of 64 to 200
+# octets on every port
+test-trig-latcomp-spread:
+	$(call trig_run,latcomp_spread,47,)
+
+# Four ports of 64-octet frames at line rate, at the largest LATCOMP spread
+# that loses no event
+test-trig-latcomp-rated:
+	$(call trig_run,latcomp_spread,48,+line_rate +spread_ns=50,latcomp_rated)
