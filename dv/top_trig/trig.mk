@@ -87,6 +87,6 @@ test-trig-latcomp-spread:
 	$(call trig_run,latcomp_spread,47,)
 
 # Four ports of 64-octet frames at line rate, at the largest LATCOMP spread
-# that loses no event
+# that loses no event (69 ns loses some)
 test-trig-latcomp-rated:
-	$(call trig_run,latcomp_spread,48,+line_rate +spread_ns=50,latcomp_rated)
+	$(call trig_run,latcomp_spread,48,+line_rate +spread_ns=68,latcomp_rated)
