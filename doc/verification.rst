@@ -393,6 +393,9 @@ Target                          What it checks                                  
                                 rounds B and C of their headers alone and a
                                 third ``/S/`` while C waits, counted in an error
                                 line event
+``test-top-longmix``            four ports at line rate, 5% long frames, no drop    record buffer
+``test-top-longmix-ideal``      the same against a host that takes every beat       record buffer
+``test-top-cut-reset``          core reset while a receive clock is stopped         receive FIFO
 ``test-model``                  the analysis model against hand-computed cases      environment
                                 (CRC-64 check value, hashes, fragment-count wrap,
                                 truncated and extended last cycles, changes and
@@ -468,6 +471,9 @@ Target                          What it checks
                                 to 0x2_8F5C and 0x2_8F5D units per cycle, where the fire
                                 time equals a cycle's time; every edge in the first cycle
                                 whose core time is at or after the fire time
+``test-trig-idle``              a TRIGGER record reaches the ring, every port idle
+``test-trig-latcomp-spread``    LATCOMP 5,000 ns on port 0 only, no event lost
+``test-trig-latcomp-rated``     line rate on four ports at a 68 ns LATCOMP spread
 ==============================  =====================================================
 
 The following table lists the analysis tests of ``tb_anl``.
