@@ -36,12 +36,12 @@
     if ($test$plusargs("ideal_slave")) begin
       u_mem.accept_percent = 100;
       u_mem.aw_accept_percent = 100;
-      u_mem.min_resp_delay_fs = '{CORE_PERIOD, CORE_PERIOD, CORE_PERIOD, CORE_PERIOD};
+      foreach (u_mem.min_resp_delay_fs[i]) u_mem.min_resp_delay_fs[i] = CORE_PERIOD;
       u_mem.max_resp_delay_fs = 0.0;
     end else begin
       u_mem.accept_percent = 80;
       u_mem.aw_accept_percent = 80;
-      u_mem.min_resp_delay_fs = '{2.0e9, 2.0e9, 2.0e9, 2.0e9};
+      foreach (u_mem.min_resp_delay_fs[i]) u_mem.min_resp_delay_fs[i] = 2.0e9;
       u_mem.max_resp_delay_fs = 0.0;
     end
     bring_up();
