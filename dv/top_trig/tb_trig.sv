@@ -651,6 +651,8 @@ module tb_trig;
 
 `include "tb_trig_edge.svh"
 
+`include "tb_trig_load.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ontime";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -676,6 +678,8 @@ module tb_trig;
       "step_fire": test_step_fire();
       "edge_increment": test_edge_increment();
       "arm_idle":  test_arm_idle();
+      "idle_trigger": test_idle_trigger();
+      "latcomp_spread": test_latcomp_spread();
       default:     $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(100);
