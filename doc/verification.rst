@@ -643,7 +643,8 @@ rx_port               delineation, code table, CRC and mCRC, errors, per-entry c
 async_fifo            crossing under traffic, each reset alone, pointer clears,
                       eight write clock cuts with words in flight, every word
                       written before a cut read during it
-time_base             PTP time, set, steps with the step lead, slew, 1PPS, servo
+time_base             PTP time, set, steps with the step lead and of offset 0, slew,
+                      1PPS, servo
 bus_sync, ram         configuration crossing, RAM wrappers against their macros
 record_builder        records, drops, filter with comparators, analysis fields, the
                       time left code over every exponent and at saturation,

@@ -120,10 +120,18 @@ module isl_time_base_checker (
   assert property (@(posedge clk) disable iff (!rst_n) step_ack |=> !step_ack)
   else $error("step_ack longer than one cycle");
 
+  // The step takes effect in the first cycle at or after its instant. Its
+  // offset change can be 0, so the offset alone does not show that.
   a_step_epoch_after :
   assert property (@(posedge clk) disable iff (!rst_n)
-        step_pending && offset_now == step_offset[`ISL_TIME_W-1:16] |-> epoch_now == step_epoch)
-  else $error("step in force with a different epoch");
+        step_pending && core_time >= step_time |->
+        epoch_now == step_epoch && offset_now == step_offset[`ISL_TIME_W-1:16])
+  else $error("step in force with a different epoch or offset");
+
+  a_step_epoch_before :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        step_pending && core_time < step_time |-> step_epoch == epoch_now + 1'b1)
+  else $error("step in force before its instant");
 
   // =========================================================================
   // Scheduled actions

@@ -349,6 +349,20 @@
         phase_name = "test_time_read";
         test_time_read(2);
 
+        // A step of offset 0 keeps the offset and still starts a new epoch
+        phase_name = "test_steps";
+        read_time(linear, mono_read, epoch);
+        step_linear = linear + 3000;
+        schedule_step(step_linear, 64'sd0, mono, new_offset);
+        check(new_offset == model_offset, "offset 0 step changes the offset in the model");
+        watch_step(mono);
+        read_time(linear, mono_read, epoch);
+        check(epoch == model_epoch && mono_read > mono,
+              $sformatf("after a step of offset 0: epoch %0d at %0d ns, expected %0d after %0d ns", epoch,
+                        mono_read, model_epoch, mono));
+        phase_name = "test_time_read";
+        test_time_read(1);
+
         // No step pending; a step time already passed, or closer than the
         // lead, is refused
         read_time(linear, mono_read, epoch);
