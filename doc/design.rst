@@ -1103,7 +1103,9 @@ formed from a registered copy of ``core_time``.
 The configuration apply and the commands keep their place in lane order.
 ``cfg_apply`` and its key are delayed by two cycles, so the view of every slot
 is formed in the match stage, with the same rule as before, from the slot's
-time. The applied copy is taken from the shadow copy in the cycle of the
+time. The token's time is compared with the key in the same stage, and a token
+at or above it makes a pending apply active at the end of its chain cycle, as
+an event view would, so an idle lane activates an apply too. The applied copy is taken from the shadow copy in the cycle of the
 delayed pulse, and a register write that arrives in the cycle of ``cfg_apply``
 or in the cycle after it is executed up to two cycles later, so that it never
 reaches the applied copy of that apply. ARM and DISARM are delayed by two

@@ -4179,8 +4179,9 @@ A stage takes its threshold, its TIME and its MODE from the configuration in
 force for the event that entered it (for a jump caused by a token, the
 configuration in force after the cycle's events). The jump target, the class,
 the masks and CTRL.LAST are taken from the configuration in force for each
-event. An arm enters stage 0 with the active configuration of that moment, so
-software arms a sequencer after its new values have become active.
+event. An arm enters stage 0 with the active configuration of that moment. An
+apply is active in every sequencer by the time APPLY_STATUS.BUSY clears
+(section 10.7), so an arm written after that takes the new values.
 
 19.2.4 Firing
 ~~~~~~~~~~~~~
@@ -4237,12 +4238,18 @@ A DISARM does not cancel a firing that has been decided.
 
 Every stage register and the sequencer's CTRL, DELAY and WIDTH are shadowed.
 Software writes the shadow copies. At ``cfg_apply`` the shadow copies of all
-four sequencers become the applied copies, and they become active for the first
-event whose time in ns is at or above ``cfg_key``. The switch is exact within a
-cycle's batch: the events ahead of that event use the previous values. An apply
-that arrives before the previous one has become active replaces it. After reset
-the unit behaves as though an apply with key 0 were pending. POST_COUNT is not
-shadowed and drives ``cfg_post_count`` from the cycle after the write.
+four sequencers become the applied copies. They become active for the first
+event whose time in ns is at or above ``cfg_key``, or from the batch after the
+first watermark token at or above ``cfg_key``, whichever comes first in lane
+order. The switch is exact within a cycle's batch: the events ahead of that
+event use the previous values. A token that makes the apply active leaves its
+own batch and its own window expiries on the previous values. The lane
+presents a token in every cycle, and its time trails ``core_time`` by the
+lane's lag (section 18.4.2) and wait, which the settling time of section 10.7
+exceeds. An apply that arrives before the previous one has become active
+replaces it. After reset the unit behaves as though an apply with key 0 were
+pending. POST_COUNT is not shadowed and drives ``cfg_post_count`` from the
+cycle after the write.
 
 An apply takes the shadow copies as they are in the cycle of ``cfg_apply`` and
 is seen by the events that the lane presents in that cycle and later. A write

@@ -682,7 +682,8 @@ trigger_seq           every trig_out edge to the cycle, windows, timers, thresho
                       after their batch with noise in the lane's own FRER field,
                       shadow writes in the cycle of an apply and the cycle after,
                       applies of new stage values during traffic with a second
-                      apply right after the batch that adopts the first,
+                      apply right after the batch that adopts the first, an apply
+                      that only tokens make active followed by an arm,
                       with ``core_time`` advancing by 0x2_8F5C and 0x2_8F5D as the
                       time base does, and fire times one unit below, at and one
                       unit above the core time of cycles entered by each

@@ -237,13 +237,14 @@ module isl_trigger_seq (
   reg  [    N-1:0] c_valid_reg;
   reg  [ N*TW-1:0] c_time_reg;
   reg  [    N-1:0] c_view_reg;
+  reg              c_wm_adopt_reg;
   reg  [    N-1:0] c_wm_item_reg;
   reg              c_wm_valid_reg;
   reg  [   TW-1:0] c_wm_time_reg;
   reg  [PR*DW-1:0] c_cross_reg;
   reg  [ N*DW-1:0] c_cross_wm_reg;
 
-  wire             adopt = pending_reg && (c_view_reg != {N{1'b0}});
+  wire             adopt = pending_reg && ((c_view_reg != {N{1'b0}}) || c_wm_adopt_reg);
   wire [ Q*CW-1:0] applied_next = apply_d2_reg ? shadow : applied_reg;
   wire [ Q*CW-1:0] active_next = adopt ? applied_reg : active_reg;
   wire             pending_next = apply_d2_reg || (pending_reg && !adopt);
@@ -265,6 +266,12 @@ module isl_trigger_seq (
       view[k] = pending_next && seen;
     end
   end
+
+  // A token at or above the key shows that no event below it is still on its
+  // way, so it activates the apply on an idle lane. Its own batch, the token's
+  // expiries included, keeps the views above.
+  wire [1:0] wm_key_rank = order(d_wm_time_reg[FW+:NSW], key_next);
+  wire wm_adopt = pending_next && d_wm_valid_reg && (wm_key_rank != 2'b00);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -325,10 +332,12 @@ module isl_trigger_seq (
       c_valid_reg    <= {N{1'b0}};
       c_wm_valid_reg <= 1'b0;
       c_view_reg     <= {N{1'b0}};
+      c_wm_adopt_reg <= 1'b0;
     end else begin
       c_valid_reg    <= d_valid_reg;
       c_wm_valid_reg <= d_wm_valid_reg;
       c_view_reg     <= view;
+      c_wm_adopt_reg <= wm_adopt;
     end
   end
 

@@ -21,7 +21,12 @@ module isl_trigger_seq_checker (
     input wire [       `ISL_TIME_W-1:0]     core_time,
     input wire [       `ISL_TIME_W-1:0]     core_time_next,
     input wire [`ISL_TRG_SEQS*`ISL_TIME_W-1:0] notice_event,
-    input wire [`ISL_TRG_SEQS*`ISL_TIME_W-1:0] notice_fire
+    input wire [`ISL_TRG_SEQS*`ISL_TIME_W-1:0] notice_fire,
+    input wire                              cfg_apply,
+    input wire [         `ISL_NS_W-1:0]     cfg_key,
+    input wire                              s_wm_valid,
+    input wire [       `ISL_TIME_W-1:0]     s_wm_time,
+    input wire                              apply_pending
 );
 
   localparam Q = `ISL_TRG_SEQS;
@@ -106,6 +111,24 @@ module isl_trigger_seq_checker (
     end
   endgenerate
 
+  // A token at or above the key of the newest apply leaves that apply active
+  // once the token has passed the chain stage, whether or not events came.
+  reg [`ISL_NS_W-1:0] key_seen_reg;
+  wire [`ISL_NS_W-1:0] key_now = cfg_apply ? cfg_key : key_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      key_seen_reg <= {`ISL_NS_W{1'b0}};
+    end else begin
+      key_seen_reg <= key_now;
+    end
+  end
+
+  a_token_activates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_wm_valid && s_wm_time[TW-1:16] >= key_now ##1 !cfg_apply [* 4] |-> !apply_pending)
+  else $error("apply still pending after a token at or above its key");
+
   // one notice a cycle, and none lost
   a_take_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(notice_take));
@@ -141,5 +164,10 @@ bind isl_trigger_seq isl_trigger_seq_checker u_checker (
     .core_time     (core_time),
     .core_time_next(core_time_next),
     .notice_event  (notice_event),
-    .notice_fire   (notice_fire)
+    .notice_fire   (notice_fire),
+    .cfg_apply     (cfg_apply),
+    .cfg_key       (cfg_key),
+    .s_wm_valid    (s_wm_valid),
+    .s_wm_time     (s_wm_time),
+    .apply_pending (pending_reg)
 );

@@ -320,11 +320,17 @@ module tb;
         end
     endfunction
 
+    // A token at or above the key makes the apply active after its own
+    // expiries, which are judged under the values in force for the batch
     function automatic void model_watermark(input bit [TW-1:0] t);
         for (int q = 0; q < Q; q++) begin
             if (m_armed[q] && m_ref_valid[q] && m_lmode[q] == M_WIN
                 && t > m_ref[q] + {32'd0, m_lim[q], 16'd0})
                 enter(q, active[q].st[m_stage[q]].jump, 0, '0);
+        end
+        if (m_pending && t[79:16] >= m_key) begin
+            active = applied;
+            m_pending = 0;
         end
     endfunction
 
@@ -340,6 +346,7 @@ module tb;
     bit [Q-1:0] out_prev = '0;
     int unsigned high_left[Q];
     int unsigned notices_seen = 0;
+    bit [TW-1:0] last_notice_event[Q];
     int unsigned rises_seen = 0;
     longint unsigned last_rise[Q];
 
@@ -375,6 +382,7 @@ module tb;
 
             if (fire_valid) begin
                 notices_seen++;
+                last_notice_event[fire_seq] = fire_event_time;
                 if (m_notice_q[fire_seq].size() == 0) begin
                     fail($sformatf("fire notice for sequencer %0d not expected", fire_seq));
                 end else begin

@@ -89,6 +89,55 @@
         $display("INFO registers done at cycle %0d, checks %0d", cycle, checks);
     endtask
 
+    // An apply on an idle lane, which only watermark tokens can make active,
+    // then an arm and trigger input edges about 1 us apart. The first round
+    // has its key at the lane's time and the second 2,000 ns ahead of it.
+    task automatic phase_idle_apply();
+        for (int round = 0; round < 2; round++) begin
+            int          count;
+            int          delay;
+            int          notices0;
+            bit [TW-1:0] edges[$];
+            bit [TW-1:0] fire;
+            bit [  31:0] fires0;
+            bit [  31:0] fires1;
+            batch_t      b;
+            count = (round == 0) ? 5 : 3;
+            delay = (round == 0) ? 119 : 150;
+            clear_cfg(0);
+            write_seq(0, 0, 0, 32'(delay), 4);
+            write_stage(0, 0, stg(C_TIN, 4'b0000, 16'h0001, count));
+            b = empty_batch();
+            b.apply = 1;
+            b.key = lane_t[79:16] + 64'(round * 2000);
+            send(b);
+            idle(8000);
+            drain(0);
+            reg_read(12'h10C, fires0);
+            arm(4'b0001);
+            notices0 = notices_seen;
+            for (int k = 0; k < count + 2; k++) begin
+                idle(390);
+                edges.push_back(lane_time(60, 0));
+                send_one(make_event(C_TIN, 0, 16'h0001, edges[k]));
+            end
+            idle(4);
+            wait_outputs();
+            fire = ns_after(edges[count-1], delay);
+            check(notices_seen == notices0 + 1,
+                  $sformatf("idle apply %0d: %0d notices, expected 1", round, notices_seen - notices0));
+            check(last_notice_event[0] == edges[count-1],
+                  $sformatf("idle apply %0d: fired on the edge at %0d ns, expected edge %0d at %0d ns", round,
+                            last_notice_event[0][79:16], count, edges[count-1][79:16]));
+            check(core_at(last_rise[0]) >= fire && core_at(last_rise[0] - 1) < fire,
+                  $sformatf("idle apply %0d: trig_out rose at %0d ns, fire time %0d ns", round,
+                            core_at(last_rise[0]) >> 16, fire[79:16]));
+            reg_read(12'h10C, fires1);
+            check(fires1 == fires0 + 1, $sformatf("idle apply %0d: FIRES went from %0d to %0d", round, fires0, fires1));
+        end
+        $display("INFO idle apply done at cycle %0d, checks %0d", cycle, checks);
+    endtask
+
     // Resets every sequencer's shadow to a clean base before a directed case
     task automatic clear_cfg(input int q);
         write_seq(q, 0, 0, 100, 4);
@@ -570,7 +619,7 @@
     // Applies in the middle of traffic. Each segment writes new stage values and applies them with a key a little
     // ahead of the lane. While that apply waits for its key, other values are
     // written, and a second apply follows in the batch right after the first
-    // event at or after the key. The batch that adopts the first apply then has
+    // event or token at or after the key. The batch that adopts the first apply then has
     // the adoption and the delayed second apply at the end of its chain cycle.
     // The last stage seldom matches and the windows of the others jump back,
     // so that a sequencer keeps entering stages for the whole segment
@@ -618,9 +667,10 @@
         end
     endtask
 
+    // The batch whose events or token first reach the key makes the apply active
     function automatic bit reaches_key(input batch_t b, input bit [63:0] key);
         for (int k = 0; k < b.n; k++) if (!b.ev[k].wm && b.ev[k].t[79:16] >= key) return 1;
-        return 0;
+        return b.wm && b.wm_t[79:16] >= key;
     endfunction
 
     // Events at or after the key that match no stage
@@ -769,6 +819,7 @@
         reg_write(12'h114, 0);
         m_lat_max = 0;
         do_reset(3);
+        phase_idle_apply();
         phase_bunch(4);
         check_counters();
         $display("RESULT checks %0d, mismatches %0d, notices %0d", checks, errors, notices_seen);
