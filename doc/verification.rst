@@ -660,7 +660,8 @@ capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER
                       step inside the post-trigger count, the restart after an
                       error while dropped records keep arriving
 dma                   descriptors, bursts, completions, errors, throughput
-regs                  every register, apply, unit windows, first cycle after reset
+regs                  every register, all ones into every port register, apply, unit
+                      windows, first cycle after reset
 hdr_parser            every header form from scapy cases, comparators at every
                       anchor, signature, stream keys, fragments with express frames
                       between, early class, adoption, moved TPIDs, R-TAG, PTP and

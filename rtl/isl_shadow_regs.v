@@ -205,7 +205,7 @@ module isl_shadow_regs (
       port_write = cfg;
       word = merge(port_word(cfg, offset), wdata, mask);
       case (offset)
-        `ISL_PREG_CTRL:      port_write[CTRL_LO+:CTRL_W] = word[CTRL_W-1:0];
+        `ISL_PREG_CTRL:      port_write[CTRL_LO+:CTRL_W] = word[CTRL_W-1:0] & `ISL_PCTRL_FIELDS;
         `ISL_PREG_MAX_LEN:   port_write[MAX_LO+:LW] = word[LW-1:0];
         `ISL_PREG_LATCOMP:   port_write[LAT_LO+:CW] = word[CW-1:0];
         `ISL_PREG_SNAP_LEN:  port_write[SNAP_LO+:LW] = word[LW-1:0];

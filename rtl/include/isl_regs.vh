@@ -99,6 +99,7 @@
 `define ISL_PCTRL_ROLE_LO    4
 `define ISL_PCTRL_PAIR       6
 `define ISL_PCTRL_W          7
+`define ISL_PCTRL_FIELDS     7'h77
 
 // Port roles
 `define ISL_ROLE_INDEPENDENT 2'd0

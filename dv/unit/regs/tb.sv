@@ -32,7 +32,7 @@ module tb;
     localparam int NPREG = 10;
     int preg_offset[NPREG] = '{'h00, 'h04, 'h08, 'h0C, 'h10, 'h20, 'h24, 'h28, 'h2C, 'h14};
     bit [31:0] preg_mask[NPREG] = '{
-        32'h7F,
+        32'h77,
         32'h3FFF,
         32'hFFFF_FFFF,
         32'h3FFF,
@@ -1114,6 +1114,17 @@ module tb;
         expect_read(20'h02010, remote_reset_value(2, 4));
     endtask
 
+    // All ones into every port register, which reads back its fields only
+    task automatic test_all_ones();
+        for (int p = 0; p < P; p++) begin
+            for (int r = 0; r < NPREG; r++)
+                reg_write(20'(PORT_SHADOW + p * PORT_STRIDE + preg_offset[r]), 32'hFFFF_FFFF);
+            expect_read(20'(PORT_SHADOW + p * PORT_STRIDE), 32'h0000_0077);
+            for (int r = 0; r < NPREG; r++)
+                expect_read(20'(PORT_SHADOW + p * PORT_STRIDE + preg_offset[r]), preg_mask[r]);
+        end
+    endtask
+
     task automatic write_random_shadows();
         for (int p = 0; p < P; p++)
             for (int r = 0; r < NPREG; r++)
@@ -1477,6 +1488,7 @@ module tb;
         test_latency();
         test_unmapped();
         test_same_cycle();
+        test_all_ones();
         test_apply_now();
         test_stray_activation();
         settle();
