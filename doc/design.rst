@@ -1104,13 +1104,13 @@ The configuration apply and the commands keep their place in lane order.
 ``cfg_apply`` and its key are delayed by two cycles, so the view of every slot
 is formed in the match stage, with the same rule as before, from the slot's
 time. The token's time is compared with the key in the same stage, and a token
-at or above it makes a pending apply active at the end of its chain cycle, as
-an event view would, so an idle lane activates an apply too. The applied copy is taken from the shadow copy in the cycle of the
-delayed pulse, and a register write that arrives in the cycle of ``cfg_apply``
-or in the cycle after it is executed up to two cycles later, so that it never
-reaches the applied copy of that apply. ARM and DISARM are delayed by two
-cycles and so still apply to the events presented in the cycle in which the
-command is written and later.
+at or above it also makes a pending apply active at the end of its chain cycle,
+so an apply becomes active on an idle lane. The applied copy is taken from the
+shadow copy in the cycle of the delayed pulse, and a register write that
+arrives in the cycle of ``cfg_apply`` or in the cycle after it is executed up
+to two cycles later, so that it never reaches the applied copy of that apply.
+ARM and DISARM are delayed by two cycles and so still apply to the events
+presented in the cycle in which the command is written and later.
 
 The chain stage decides every firing in its own cycle, and the choice of a
 stage's new remaining count waits for the next cycle. At the end of the chain
