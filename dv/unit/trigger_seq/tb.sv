@@ -748,6 +748,10 @@ module tb;
     int unsigned entry_with_hits = 0;
     int unsigned entry_at_adopt = 0;
     int unsigned entry_at_apply = 0;
+    int unsigned token_adoptions = 0;
+
+    // Adoptions that no event of the batch made
+    always @(posedge clk) if (rst_n && dut.adopt && dut.c_view_reg == '0) token_adoptions++;
 
     function automatic bit stage_differs(input bit [CW-1:0] a, input bit [CW-1:0] b, input int s);
         bit [SCW-1:0] x;

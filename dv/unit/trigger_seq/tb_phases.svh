@@ -829,6 +829,8 @@
                  entry_then_hits, entry_with_hits, entry_at_adopt, entry_at_apply);
         if (entry_then_hits == 0 || entry_with_hits == 0 || entry_at_adopt == 0 || entry_at_apply == 0)
             $fatal(1, "TEST FAILED: an entry case of the count stage was never reached");
+        $display("INFO applies made active by a token alone %0d", token_adoptions);
+        if (token_adoptions == 0) $fatal(1, "TEST FAILED: no apply was made active by a token alone");
         if (errors != 0) $fatal(1, "TEST FAILED with %0d mismatches", errors);
         if (checks < MIN_CHECKS) $fatal(1, "TEST FAILED: only %0d checks ran, minimum %0d", checks, MIN_CHECKS);
         $display("TEST PASSED");
