@@ -255,8 +255,8 @@
     reset_grid(t0, 900, 0);
     start_traffic();
 
-    // The sequencer settings become active with the first event after the
-    // apply's key, and an arm takes the threshold then active
+    // The sequencer settings become active with the first event or token at
+    // or after the apply's key, and an arm takes the threshold then active
     wait_until_ns(t0 + 500.0);
     reg_write(TRG_ARM, 3);
     reg_read(TRG_STATUS, value);
