@@ -672,7 +672,8 @@ rx_port               delineation, code table, CRC and mCRC, errors, per-entry c
 async_fifo            crossing under traffic, each reset alone, pointer clears,
                       eight write clock cuts with words in flight, every word
                       written before a cut read during it
-time_base             PTP time, set, steps with the step lead, slew, 1PPS, servo
+time_base             PTP time, set, steps with the step lead and of offset 0, slew,
+                      1PPS, servo
 bus_sync, ram         configuration crossing, RAM wrappers against their macros
 record_builder        records, drops, filter with comparators, analysis fields, the
                       time left code over every exponent and at saturation,
@@ -690,7 +691,8 @@ capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER
                       by the lane's pass behind a record still in flight and
                       never by the pass of the notice before
 dma                   descriptors, bursts, completions, errors, throughput
-regs                  every register, apply, unit windows, first cycle after reset
+regs                  every register, all ones into every port register, apply, unit
+                      windows, first cycle after reset
 hdr_parser            every header form from scapy cases, comparators at every
                       anchor, signature, stream keys, fragments with express frames
                       between, early class, adoption, moved TPIDs, R-TAG, PTP and
@@ -712,7 +714,8 @@ trigger_seq           every trig_out edge to the cycle, windows, timers, thresho
                       after their batch with noise in the lane's own FRER field,
                       shadow writes in the cycle of an apply and the cycle after,
                       applies of new stage values during traffic with a second
-                      apply right after the batch that adopts the first,
+                      apply right after the batch that adopts the first, an apply
+                      that only tokens make active followed by an arm,
                       with ``core_time`` advancing by 0x2_8F5C and 0x2_8F5D as the
                       time base does, and fire times one unit below, at and one
                       unit above the core time of cycles entered by each
