@@ -12,7 +12,7 @@ FORMAL_TARGETS := $(foreach f,$(FORMAL_SBY),formal-$(notdir $(patsubst %/,%,$(di
 
 # The longest proofs start first
 FORMAL_LONG  := formal-trigger_seq-chain_fire formal-trigger_seq-chain_reach \
-                formal-async_fifo-fifo_order formal-frer_rmw-rmw_serial \
+                formal-async_fifo-fifo_order formal-async_fifo-fifo_stop formal-frer_rmw-rmw_serial \
                 formal-frer_rmw-rmw_reach formal-capture_packer-packer_count \
                 formal-capture_packer-packer_reach formal-event_lane-lane_due \
                 formal-event_lane-lane_order

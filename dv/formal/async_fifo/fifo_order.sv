@@ -5,12 +5,15 @@
 `default_nettype none
 
 module fifo_order #(
+    parameter STOPS = 0,
     parameter ADDR_W = 2,
     parameter EPOCH_W = 3,
     parameter INDEX_W = 5
 ) (
     input wire wr_clk,
     input wire rd_clk,
+    input wire wr_run,
+    input wire rd_run,
     input wire wr_rst_req_n,
     input wire rd_rst_req_n,
     input wire s_valid,
@@ -39,32 +42,62 @@ module fifo_order #(
   );
 
   // -------------------------------------------------------------------------
-  // Clocks of the same nominal rate
+  // Clocks of the same nominal rate, each able to stop
   // -------------------------------------------------------------------------
-  // The write clock toggles at every step. The read clock is free, but the
-  // numbers of rising edges of the two never differ by more than one, so every
-  // order of their edges is reached. A drift of a whole cycle takes far longer
-  // than any trace here.
+  // A running write clock toggles at every step. The read clock is free, but
+  // while both run the numbers of rising edges of the two never differ by
+  // more than one, so every order of their edges is reached. A drift of a
+  // whole cycle takes far longer than any trace here. With STOPS set, either
+  // clock may stop once, at any step, at either level and for any number of
+  // steps, while the other runs alone. More stops, or both at once, slow the
+  // proof down sharply.
   reg        wr_clk_q = 1'b0;
   reg        rd_clk_q = 1'b0;
   reg  [1:0] lead_reg = 2'd0;
   reg  [1:0] lead_next;
   wire       wr_rise;
   wire       rd_rise;
+  wire       both_run;
 
-  assign wr_rise = wr_clk && !wr_clk_q;
-  assign rd_rise = rd_clk && !rd_clk_q;
+  assign wr_rise  = wr_clk && !wr_clk_q;
+  assign rd_rise  = rd_clk && !rd_clk_q;
+  assign both_run = wr_run && rd_run;
 
   always @* begin
-    lead_next = lead_reg + wr_rise - rd_rise;
+    lead_next = both_run ? lead_reg + wr_rise - rd_rise : 2'd0;
     assume (lead_next == 2'd0 || lead_next == 2'd1 || lead_next == 2'd3);
-    assume (wr_clk != wr_clk_q);
+    assume (wr_run ? wr_clk != wr_clk_q : wr_clk == wr_clk_q);
+    if (!rd_run) begin
+      assume (rd_clk == rd_clk_q);
+    end
+  end
+
+  reg wr_run_q = 1'b1;
+  reg rd_run_q = 1'b1;
+  reg wr_resumed_reg = 1'b0;
+  reg rd_resumed_reg = 1'b0;
+
+  always @* begin
+    assume (wr_run || rd_run);
+    if (!STOPS) begin
+      assume (wr_run && rd_run);
+    end
+    if (wr_resumed_reg) begin
+      assume (wr_run);
+    end
+    if (rd_resumed_reg) begin
+      assume (rd_run);
+    end
   end
 
   always @($global_clock) begin
     wr_clk_q <= wr_clk;
     rd_clk_q <= rd_clk;
     lead_reg <= lead_next;
+    wr_run_q <= wr_run;
+    rd_run_q <= rd_run;
+    if (wr_run && !wr_run_q) wr_resumed_reg <= 1'b1;
+    if (rd_run && !rd_run_q) rd_resumed_reg <= 1'b1;
   end
 
   reg init_reg = 1'b1;
@@ -166,6 +199,8 @@ module fifo_order #(
   // -------------------------------------------------------------------------
   // Progress: a taken word is presented within three read edges
   // -------------------------------------------------------------------------
+  // Counted once both sides are out of reset and both clocks have run for
+  // more than eight edges each since either last stopped.
   reg  [3:0] wr_quiet_reg = 4'd0;
   reg  [3:0] rd_quiet_reg = 4'd0;
   reg  [2:0] stall_reg = 3'd0;
@@ -174,14 +209,14 @@ module fifo_order #(
   assign pending = (w_epoch_reg != r_epoch_reg || r_new_reg) ? w_count_reg != 0 :
       w_count_reg != r_count_reg;
 
-  always @(posedge wr_clk) begin
-    if (!wr_rst_n || !rd_rst_n) wr_quiet_reg <= 4'd0;
-    else if (wr_quiet_reg != 4'd15) wr_quiet_reg <= wr_quiet_reg + 1'b1;
-  end
-
-  always @(posedge rd_clk) begin
-    if (!wr_rst_n || !rd_rst_n) rd_quiet_reg <= 4'd0;
-    else if (rd_quiet_reg != 4'd15) rd_quiet_reg <= rd_quiet_reg + 1'b1;
+  always @($global_clock) begin
+    if (!wr_rst_n || !rd_rst_n || !both_run) begin
+      wr_quiet_reg <= 4'd0;
+      rd_quiet_reg <= 4'd0;
+    end else begin
+      if (wr_rise && wr_quiet_reg != 4'd15) wr_quiet_reg <= wr_quiet_reg + 1'b1;
+      if (rd_rise && rd_quiet_reg != 4'd15) rd_quiet_reg <= rd_quiet_reg + 1'b1;
+    end
   end
 
   always @(posedge rd_clk) begin
