@@ -183,10 +183,25 @@ through a reset synchronizer, whose immediate assertion catches a pulse of any
 width. That output and the side's own reset both assert asynchronously, so the
 two are joined and passed through two flops of the side's clock (``wr_clear_n``,
 ``rd_clear_n``) before they reach any flop outside a synchronizer. The same
-clean signal clears the side's pointers and its pointer synchronizer and closes
-its outputs: ``wr_open`` is ``wr_clear_n``, and ``m_valid`` is low while
-``rd_clear_n`` is low. ``m_src_reset`` is the receive reset alone, through the
-same two flops.
+clean signal clears the side's pointers and closes its outputs.
+``m_src_reset`` is the receive reset alone, through the same two flops.
+
+After its own reset a side also waits until it knows that the other side has
+cleared its pointer, because that side clears only on its own clock edges and
+a receive clock may be stopped across a core reset. The read side opens
+(``rd_open``) once the write side's copy of the read reset has released,
+through a synchronizer. That copy falls with the reset even while the write
+clock is stopped, and rises only after the write pointer has cleared. An earlier
+sign from the write side would not do, because a write clock that returns with
+the reset pending runs two edges on its old state and may write. The write side
+opens (``wr_open``) once it has seen ``rd_cleared_reg``, which the read side
+sets at every edge that clears its pointer. It takes that flag through a
+synchronizer at every edge of its own reset (``wr_ready_reg``) and holds it
+afterwards. A flag left over from a stopped read clock is harmless there,
+because the read side needs two edges to see a write, and this path opens the
+write side in time for an mPacket in the first cycle after its reset. Each
+pointer synchronizer is held clear while its side is closed, so a side starts
+from the other side's pointer as it is when it opens.
 
 A pointer cleared by a reset jumps to zero in one step, which the other side
 must not see while it is open. A side clears its pointer at the edge after its
@@ -200,7 +215,9 @@ which the reset synchronizers give.
 
 ``wr_open`` falls two write clock edges after either reset is asserted (three
 if the first flop misses it). It rises three write clock edges after a receive
-reset alone ends, and six after a core reset alone ends. Entries taken after a
+reset alone ends, and six after a core reset alone ends. The read side opens
+five core clock edges after a core reset alone ends. While the write clock is
+stopped after a core reset, the read side stays closed. Entries taken after a
 reset is asserted are lost with it. The receiver discards its input while
 ``wr_open`` is low and resumes at the next ``/S/``. ``m_src_reset`` is high
 from two core clock edges after a receive reset is asserted (or three) until

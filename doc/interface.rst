@@ -152,15 +152,17 @@ write side is closed and resumes at the next ``/S/``.
 Each reset reaches the other side through a reset synchronizer and two more
 flops of that side's clock, and a side's own reset passes the same two flops.
 A side therefore closes two or three of its own clock edges after either reset
-is asserted, clears its pointer at the next edge, and opens again as the
-following table gives. Edges are counted from the first edge at which the reset
-reads released.
+is asserted and clears its pointer at the next edge. After its own reset a side
+opens only once it has seen that the other side has cleared its pointer since
+that reset. With both clocks running, the sides open again as the following
+table gives. Edges are counted from the first edge at which the reset reads
+released.
 
 ========================  ================================  ==========================
 Reset                     Write side accepts entries from   Read side presents entries
 ========================  ================================  ==========================
 ``rx_rst_n[p]`` alone     the third receive clock edge      the sixth core clock edge
-``core_rst_n`` alone      the sixth receive clock edge      the third core clock edge
+``core_rst_n`` alone      the sixth receive clock edge      the fifth core clock edge
 ========================  ================================  ==========================
 
 A receive clock can also stop without a reset (a cut). The FIFO stays open,
@@ -170,6 +172,14 @@ receiver's pipeline are written when the clock returns. The record builder
 closes the mPacket in progress as truncated once 2,305 core cycles pass
 without an entry of it (6.7), and the receiver ends it at the first ``/I/`` or
 ``/S/`` after the clock returns (5.2).
+
+A core reset during a cut discards the FIFO's entries as any reset does, and
+the port stays closed for as long as its receive clock is stopped, because the
+write side can clear its pointer only on its own clock edges. When the clock
+returns, the write side closes at its second edge, and the entries it takes in
+its first two edges are discarded. It accepts entries again from the sixth
+receive clock edge after the clock returns, and the receiver resumes at the
+next ``/S/``. No entry from before the reset is presented to the core.
 
 Entries that the write side takes after a reset is asserted and before it
 closes are discarded with the reset. The record builder is told of a port

@@ -643,6 +643,13 @@ rx_port               delineation, code table, CRC and mCRC, errors, per-entry c
 async_fifo            crossing under traffic, each reset alone, pointer clears,
                       eight write clock cuts with words in flight, every word
                       written before a cut read during it
+async_fifo_stop       the FIFO with its reset synchronizers as in the block: a
+                      core reset while the write clock is stopped with words in
+                      the FIFO, and a receive reset while the read clock is
+                      stopped, each six times; no word from before the reset
+                      read after the side's first three edges past it, the read
+                      side closed while the write clock is stopped, and every
+                      later word read once and in order
 time_base             PTP time, set, steps with the step lead, slew, 1PPS, servo
 bus_sync, ram         configuration crossing, RAM wrappers against their macros
 record_builder        records, drops, filter with comparators, analysis fields, the
@@ -739,6 +746,11 @@ Proof                      Property                                         Size
                            word, under each side's reset alone; a word
                            taken is presented within three read edges
                            once both sides are out of reset
+``async_fifo-fifo_stop``   the properties of ``fifo_order``, with either    as ``fifo_order``,
+                           clock stopped once, at any step and for any      bounded to 34 steps
+                           length, also across a reset of the other side;
+                           progress is counted once both clocks have run
+                           more than eight edges since the stop
 ``event_merger-``          items leave in non-decreasing time, non-late     queue depth 4 per port,
 ``merger_order``           items in non-decreasing key, late items at the   8-bit keys, bounded to
                            last key; the n-th descriptor of any port        12 cycles
@@ -843,6 +855,14 @@ run at twice the other's rate, the proof finds a read side that reopens before
 the write side has cleared its pointer and then reads stale words. The reset
 handshake therefore relies on the two clocks running at the same nominal rate,
 as the block's clocks do.
+
+The stop proof uses the same harness, in which either clock may then stop
+once, at either level, while the other runs alone. A receive clock stopped
+across a core reset is the case that matters in the block, and the read clock
+is stopped as well, across a receive reset. A read side that opens after its
+own reset without waiting for the write side to clear fails this proof at step
+32. Further stops, or both clocks stopped at once, made each step far slower.
+The 34 steps take about a minute, and each further step about doubles that.
 
 The 50 steps of the FIFO proof hold 25 write clock edges. A run of the same
 harness with the reach conditions as assertions, and with reset requests held

@@ -69,8 +69,11 @@ module isl_async_fifo_checker #(
         !peer_rd_rst_n ##1 !peer_rd_rst_n |=> !wr_open)
   else $error("write side still open two edges into a read-side reset");
 
+  // A write clock that returns after a read-side reset sees the cleared read
+  // pointer one edge before its own pointer clears. The side is closed by
+  // then and its entries go with the reset, so the bound waits for the reset.
   a_fill_bound :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) PTR_W'(wr_bin_reg - gray_to_bin(
+  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) peer_rd_rst_n |-> PTR_W'(wr_bin_reg - gray_to_bin(
       rd_gray_sync
   )) <= PTR_W'(1 << ADDR_W))
   else $error("write pointer more than the depth ahead");

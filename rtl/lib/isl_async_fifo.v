@@ -32,22 +32,25 @@ module isl_async_fifo #(
   // Resets seen across the crossing
   // -------------------------------------------------------------------------
   // Each reset enters the other domain through a reset synchronizer, whose
-  // immediate assertion catches a reset pulse of any width. That output and
-  // the side's own reset both assert asynchronously, so they are joined and
-  // passed through two more flops of the side's clock before they reach the
-  // pointers. The same clean signal closes the side's outputs, so nothing
-  // outside a synchronizer sees an asynchronous edge from this block.
+  // immediate assertion catches a reset pulse of any width, even while that
+  // domain's clock is stopped. That output and the side's own reset both
+  // assert asynchronously, so they are joined and passed through two more
+  // flops of the side's clock before they reach the pointers. The same clean
+  // signal closes the side's outputs, so nothing outside a synchronizer sees
+  // an asynchronous edge from this block.
   //
   // A side clears its pointer two or three edges after a reset asserts, and
   // the other side, which sees the reset through flops of the same depth,
   // has closed by then. The peer reset holds a side until three edges past
-  // the other side's reset, and the clean copy two more, so a side restarts
-  // only after the other side's pointer is zero and settled.
+  // the other side's reset, and the clean copy two more, so after a reset of
+  // the other side a side restarts only after that side's pointer is zero.
   wire       peer_rd_rst_n;
   wire       peer_wr_rst_n;
-  wire       wr_both_n;
-  wire [1:0] rd_both_n;
+  wire [1:0] wr_both_n;
+  wire [1:0] wr_clear_sync;
   wire       wr_clear_n;
+  wire       wr_own_n;
+  wire [1:0] rd_both_n;
   wire [1:0] rd_clear_sync;
   wire       rd_clear_n;
   wire       rd_src_up;
@@ -64,16 +67,16 @@ module isl_async_fifo #(
       .rst_out_n(peer_wr_rst_n)
   );
 
-  assign wr_both_n = wr_rst_n && peer_rd_rst_n;
+  assign wr_both_n = {wr_rst_n, wr_rst_n && peer_rd_rst_n};
   assign rd_both_n = {peer_wr_rst_n, rd_rst_n && peer_wr_rst_n};
 
   isl_sync2 #(
-      .WIDTH(1)
+      .WIDTH(2)
   ) u_wr_clear (
       .clk  (wr_clk),
       .rst_n(1'b1),
       .d    (wr_both_n),
-      .q    (wr_clear_n)
+      .q    (wr_clear_sync)
   );
 
   isl_sync2 #(
@@ -85,8 +88,64 @@ module isl_async_fifo #(
       .q    (rd_clear_sync)
   );
 
+  assign wr_clear_n = wr_clear_sync[0];
+  assign wr_own_n   = wr_clear_sync[1];
   assign rd_clear_n = rd_clear_sync[0];
   assign rd_src_up  = rd_clear_sync[1];
+
+  // -------------------------------------------------------------------------
+  // Reopening after a side's own reset
+  // -------------------------------------------------------------------------
+  // The other side clears its pointer only on its own clock edges, and a
+  // receive clock may stop across a core reset, so after its own reset a side
+  // stays closed until it knows that the other side has cleared.
+  //
+  // The read side waits for the write side's copy of the read reset. That
+  // copy falls at once with the reset, even with the write clock stopped, and
+  // rises only after the write pointer has cleared. A write clock that
+  // returns with the reset pending runs two edges on its old state and may
+  // write, so no earlier sign from the write side will do.
+  //
+  // The write side waits for a flag that the read side raises at each edge
+  // that clears its pointer. A flag left over from before the reset by a
+  // stopped read clock is harmless, because the read side needs two edges to
+  // see a write, and this path lets the write side open in time for an
+  // mPacket that starts in the first cycle after its reset.
+  reg  rd_cleared_reg;
+  wire rd_cleared_sync;
+  reg  wr_ready_reg;
+  reg  wr_ready_next;
+  wire rd_rst_taken;
+  wire rd_open;
+
+  isl_sync2 #(
+      .WIDTH(1)
+  ) u_rd_cleared (
+      .clk  (wr_clk),
+      .rst_n(1'b1),
+      .d    (rd_cleared_reg),
+      .q    (rd_cleared_sync)
+  );
+
+  isl_sync2 #(
+      .WIDTH(1)
+  ) u_rd_rst_taken (
+      .clk  (rd_clk),
+      .rst_n(1'b1),
+      .d    (peer_rd_rst_n),
+      .q    (rd_rst_taken)
+  );
+
+  // Taken afresh at every edge of the own reset, then held
+  always @* begin
+    wr_ready_next = rd_cleared_sync || (wr_own_n && wr_ready_reg);
+  end
+
+  always @(posedge wr_clk) begin
+    wr_ready_reg <= wr_ready_next;
+  end
+
+  assign rd_open = rd_clear_n && rd_rst_taken;
 
   // -------------------------------------------------------------------------
   // Pointers and handshake
@@ -135,7 +194,7 @@ module isl_async_fifo #(
       .WIDTH(PTR_W)
   ) u_to_wr (
       .clk  (wr_clk),
-      .rst_n(wr_clear_n),
+      .rst_n(wr_open),
       .d    (rd_gray_reg),
       .q    (rd_gray_sync)
   );
@@ -168,7 +227,7 @@ module isl_async_fifo #(
     end
   end
 
-  assign wr_open     = wr_clear_n;
+  assign wr_open     = wr_clear_n && wr_own_n && wr_ready_reg;
   assign wr_overflow = wr_overflow_reg;
 
   // =========================================================================
@@ -178,7 +237,7 @@ module isl_async_fifo #(
       .WIDTH(PTR_W)
   ) u_to_rd (
       .clk  (rd_clk),
-      .rst_n(rd_clear_n),
+      .rst_n(rd_open),
       .d    (wr_gray_reg),
       .q    (wr_gray_sync)
   );
@@ -200,15 +259,17 @@ module isl_async_fifo #(
 
   always @(posedge rd_clk) begin
     if (!rd_clear_n) begin
-      rd_bin_reg  <= {PTR_W{1'b0}};
-      rd_gray_reg <= {PTR_W{1'b0}};
+      rd_bin_reg     <= {PTR_W{1'b0}};
+      rd_gray_reg    <= {PTR_W{1'b0}};
+      rd_cleared_reg <= 1'b1;
     end else begin
-      rd_bin_reg  <= rd_bin_next;
-      rd_gray_reg <= rd_gray_next;
+      rd_bin_reg     <= rd_bin_next;
+      rd_gray_reg    <= rd_gray_next;
+      rd_cleared_reg <= 1'b0;
     end
   end
 
-  assign m_valid     = rd_clear_n && !rd_empty;
+  assign m_valid     = rd_open && !rd_empty;
   assign m_src_reset = !rd_src_up;
 
 endmodule
