@@ -158,11 +158,17 @@ to the receive domain. ``cfg_valid`` pulses once for every new word. After a
 reset of the receive domain alone it pulses in the second cycle after the reset
 ends with the last word delivered before it, and once more with the newest word
 when the handshake has completed. A core reset clears the kept word, so after
-it only the handshake delivers. The receiver holds the word as pending, and
-adopts it for the first mPacket whose first-octet time in ns is at or above the
-word's key field. The first word after a reset of the receive domain is adopted
-by the next mPacket whatever its key. A port whose enable bit is clear writes no
-entry.
+it only the handshake delivers. After a core reset the core side starts no
+handshake until the receive domain's copy of that reset has released, because
+a stopped receive clock keeps a request from before the reset in its
+synchronizer, and the held word must not change under it. Such a request is
+taken in the first receive cycles after the clock returns, as it would be in
+the first cycles after the reset with the clock running.
+
+The receiver holds the word as pending, and adopts it for the first mPacket
+whose first-octet time in ns is at or above the word's key field. The first
+word after a reset of the receive domain is adopted by the next mPacket
+whatever its key. A port whose enable bit is clear writes no entry.
 
 The hold stage computes a START's kind, frame and fragment numbers, preamble
 check, compensated time and the upper part of the key compare twice, once with

@@ -651,7 +651,9 @@ async_fifo_stop       the FIFO with its reset synchronizers as in the block: a
                       side closed while the write clock is stopped, and every
                       later word read once and in order
 time_base             PTP time, set, steps with the step lead, slew, 1PPS, servo
-bus_sync, ram         configuration crossing, RAM wrappers against their macros
+bus_sync, ram         configuration crossing, a core reset while the receive
+                      clock is stopped with a request in its synchronizer, RAM
+                      wrappers against their macros
 record_builder        records, drops, filter with comparators, analysis fields, the
                       time left code over every exponent and at saturation,
                       adoption at the take cycle, time replacement

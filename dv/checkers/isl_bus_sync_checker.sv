@@ -55,6 +55,11 @@ module isl_bus_sync_checker #(
   assert property (@(posedge dst_clk) disable iff (!dst_rst_n) !$isunknown({dst_valid, ack_reg}))
   else $error("destination control unknown");
 
+  // The word taken was offered a whole destination cycle before the take
+  a_take_held :
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) take |-> $stable(hold_reg))
+  else $error("held data changed in the destination cycle before its take");
+
   a_quiet_in_reset :
   assert property (@(posedge dst_clk) !dst_rst_n |=> !dst_valid)
   else $error("dst_valid after a reset cycle");

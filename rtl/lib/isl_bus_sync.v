@@ -28,22 +28,29 @@ module isl_bus_sync #(
   wire             ack_sync;
   wire             dst_up_sync;
   wire             dst_up_rise;
+  wire             kept_sync;
   wire             start;
 
   reg              dst_up_reg;
   reg              ack_reg;
+  wire             kept_rst_n;
 
+  // After a reset of this side the destination may still hold a request from
+  // before it, which a stopped destination clock keeps for as long as it is
+  // stopped. The held word must not change under such a request, so nothing
+  // starts until the destination's copy of this reset has released.
   isl_sync2 #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) u_src_sync (
       .clk  (src_clk),
       .rst_n(src_rst_n),
-      .d    ({ack_reg, dst_up_reg}),
-      .q    ({ack_sync, dst_up_sync})
+      .d    ({kept_rst_n, ack_reg, dst_up_reg}),
+      .q    ({kept_sync, ack_sync, dst_up_sync})
   );
 
   assign dst_up_rise = dst_up_sync && !dst_up_seen_reg;
-  assign start = !req_reg && !ack_sync && dst_up_sync && dst_up_seen_reg && have_reg && pending_reg;
+  assign start = !req_reg && !ack_sync && dst_up_sync && dst_up_seen_reg && kept_sync &&
+      have_reg && pending_reg;
 
   always @(posedge src_clk) begin
     if (src_valid) begin
@@ -97,7 +104,6 @@ module isl_bus_sync #(
   wire             req_sync;
   wire             take;
   wire             replay;
-  wire             kept_rst_n;
 
   // The last word taken is kept through a reset of this side alone and given
   // again in the second cycle after the reset ends, long before the resend

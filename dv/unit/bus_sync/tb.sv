@@ -22,10 +22,16 @@ module tb;
         forever #1.28 src_clk = !src_clk;
     end
 
+    // The destination clock can stop low, as a receive clock does in a cut
+    bit dst_hold = 1'b0;
+
     initial begin
         dst_clk = 1'b0;
         #0.77;
-        forever #1.361 dst_clk = !dst_clk;
+        forever begin
+            #1.361;
+            if (dst_clk || !dst_hold) dst_clk = !dst_clk;
+        end
     end
 
     // =========================================================================
@@ -255,6 +261,31 @@ module tb;
         have = 1'b1;
         burst(3, 2);
         settle("after source reset");
+
+        // Source reset while the destination clock is stopped with a request
+        // in its synchronizer. The new value must wait until the destination
+        // has seen the reset, so the held word stays stable under the old
+        // request (the checker's a_take_held).
+        for (int i = 0; i < 4; i++) begin
+            send();
+            if (i % 2 == 0) wait (u_dut.u_dst_sync.meta_reg);
+            else wait (u_dut.req_sync);
+            @(negedge dst_clk);
+            dst_hold = 1'b1;
+            @(posedge src_clk);
+            #0.1;
+            src_rst_n = 1'b0;
+            repeat (4) @(posedge src_clk);
+            #0.1;
+            src_rst_n = 1'b1;
+            repeat ($urandom_range(0, 3)) @(posedge src_clk);
+            send();
+            repeat ($urandom_range(20, 60)) @(posedge src_clk);
+            dst_hold = 1'b0;
+            repeat (80) @(posedge dst_clk);
+            check(last_seen == newest, "newest value after a source reset in a destination clock stop");
+            settle("source reset in a destination clock stop");
+        end
 
         $display("INFO checks %0d errors %0d deliveries %0d values %0d", checks, errors, pulses, sent);
         if (errors == 0 && checks >= MIN_CHECKS) begin
