@@ -852,11 +852,11 @@ edges of the two clocks never differ by more than one. Every order of their
 edges is reached, and at the specification's 100 ppm a drift of a whole cycle
 takes at least 5,000 cycles, far longer than any trace here. Either reset may
 be requested at any time, and each passes a reset synchronizer first, as every
-reset of the block does. With the rate limit loosened so that one clock may
-run at twice the other's rate, the proof finds a read side that reopens before
-the write side has cleared its pointer and then reads stale words. The reset
-handshake therefore relies on the two clocks running at the same nominal rate,
-as the block's clocks do.
+reset of the block does. A run without the rate limit, in which each clock may
+instead pause for one step at a time, so that either may run at up to twice
+the other's rate, found no counterexample in 44 steps. A read side that
+reopens after its own reset without waiting for the write side fails that run
+at step 32, reading stale words.
 
 The stop proof uses the same harness, in which either clock may then stop
 once, at either level, while the other runs alone. A receive clock stopped
