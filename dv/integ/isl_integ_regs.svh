@@ -25,6 +25,7 @@ localparam int unsigned REG_PORT_SNAP_LEN   = 32'h0C;
 
 localparam int unsigned REG_BLD_BASE        = 32'h0_0400;
 localparam int unsigned REG_BLD_STRIDE      = 32'h0_0020;
+localparam int unsigned REG_BLD_DROPS       = 32'h04;
 localparam int unsigned REG_MERGE_LATE      = 32'h0_0480;
 localparam int unsigned REG_PK_RECORDS      = 32'h0_04C0;
 localparam int unsigned REG_PK_DROPS        = 32'h0_04C4;
@@ -35,6 +36,7 @@ localparam int unsigned APPLY_BUSY          = 32'h1;
 localparam int unsigned APPLY_PENDING       = 32'h2;
 localparam int unsigned APPLY_REFUSED       = 32'h4;
 localparam int unsigned PORT_ENABLE         = 32'h1;
+localparam int unsigned PORT_PREEMPT        = 32'h2;
 localparam int unsigned STATUS_LOCKED_SHIFT = 4;
 
 // -----------------------------------------------------------------------------
