@@ -28,6 +28,7 @@ module isl_record_buffer #(
     output wire [POOL-1:0] pend_mask,
     output wire [POOL-1:0] retired,
     output wire            pool_short,
+    input  wire [POOL-1:0] wait_mask,
 
     // Packer reads
     input  wire                       s_rd_valid,
@@ -153,22 +154,33 @@ module isl_record_buffer #(
   // -------------------------------------------------------------------------
   reg  [IDX_W-1:0] write_idx;
   reg  [ POOL-1:0] write_onehot;
+  wire [ POOL-1:0] urgent_pend;
+  wire [ POOL-1:0] write_pick;
+  wire             write_urgent;
   wire             write_valid;
   wire             write_go;
+
+  assign urgent_pend  = pend_reg & wait_mask;
+  assign write_urgent = |urgent_pend;
+  assign write_pick   = write_urgent ? urgent_pend : pend_reg;
 
   always @* begin
     write_idx    = {IDX_W{1'b0}};
     write_onehot = {POOL{1'b0}};
     for (index = POOL - 1; index >= 0; index = index - 1) begin
-      if (pend_reg[index]) begin
+      if (write_pick[index]) begin
         write_idx = index[IDX_W-1:0];
       end
     end
     write_onehot[write_idx] = write_go;
   end
 
+  // The lines that the oldest descriptor waits for also go ahead of reads
+  // once a second descriptor is queued behind it. While the packer drains
+  // this port's backlog, they would otherwise wait until the descriptor
+  // queue is full and the next kept record is dropped.
   assign write_valid = |pend_reg;
-  assign write_go    = write_valid && (pool_low || !s_rd_valid);
+  assign write_go    = write_valid && (pool_low || write_urgent || !s_rd_valid);
 
   // -------------------------------------------------------------------------
   // Placement

@@ -213,6 +213,7 @@ module isl_record_builder #(
   wire [  POOL-1:0] buf_pend_mask;
   wire [  POOL-1:0] buf_retired;
   wire              buf_pool_short;
+  wire [  POOL-1:0] buf_wait_mask;
 
   // =========================================================================
   // Space
@@ -359,6 +360,7 @@ module isl_record_builder #(
       .patch_len      (p2_len_reg),
       .pend_mask      (buf_pend_mask),
       .retired        (buf_retired),
+      .wait_mask      (buf_wait_mask),
       .m_desc_valid   (m_desc_valid),
       .m_desc_ready   (m_desc_ready),
       .m_desc_time    (m_desc_time),
@@ -579,6 +581,7 @@ module isl_record_builder #(
       .pend_mask  (buf_pend_mask),
       .retired    (buf_retired),
       .pool_short (buf_pool_short),
+      .wait_mask  (buf_wait_mask),
       .s_rd_valid (s_rd_valid),
       .s_rd_ready (s_rd_ready),
       .s_rd_addr  (s_rd_addr),

@@ -46,6 +46,7 @@ module isl_record_space #(
     input  wire [ `ISL_REC_LEN_W-1:0] patch_len,
     input  wire [           POOL-1:0] pend_mask,
     input  wire [           POOL-1:0] retired,
+    output wire [           POOL-1:0] wait_mask,
     output wire                       m_desc_valid,
     input  wire                       m_desc_ready,
     output wire [    `ISL_TIME_W-1:0] m_desc_time,
@@ -263,6 +264,9 @@ module isl_record_space #(
   assign m_desc_len = dq_len_reg[dq_head];
   assign dq_pop = m_desc_valid && m_desc_ready;
   assign desc_queued = dq_count_reg != {(DQ_AW + 1) {1'b0}};
+
+  // Lines of the oldest descriptor, urgent once another waits behind it
+  assign wait_mask = (dq_count_reg > 3'd1) ? dq_mask_reg[dq_head] : {POOL{1'b0}};
 
   always @* begin
     for (entry = 0; entry < DQ_DEPTH; entry = entry + 1) begin
