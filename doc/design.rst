@@ -297,6 +297,14 @@ length in words) frees that many words from the oldest unreleased record. The
 packer releases records in the order their descriptors were issued for that
 port.
 
+A request waits while the builder writes a gathered line into the same
+single-port memory. Reads go first, except that a line is written ahead of
+them while fewer than four of the builder's eight line registers are free, or
+while the oldest queued descriptor waits for the line and a second descriptor
+is queued behind it. A port whose backlog the packer is reading therefore
+still hands over its descriptors, and the packer's reads cannot fill its
+four-entry queue.
+
 A dropped record of four words is read before it is released, because it may be
 a record builder's drop marker. Its word 0 and word 2 come from one or two
 lines, depending on its offset in the line. When it is a builder's marker, the

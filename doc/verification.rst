@@ -715,6 +715,25 @@ lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapsho
                       apply replaces its values
 ====================  ==============================================================
 
+The integration testbenches (``make test-integ-<name>``) drive the whole design
+at its pins with a host and an AXI slave of their own, and check every record
+against the frames sent, without the reference model. The following table
+lists them.
+
+====================  ==============================================================
+Testbench             What it checks
+====================  ==============================================================
+smoke                 low load, mixed traffic with errors, four ports of 65-octet
+                      frames at line rate, descriptor starvation, port and core
+                      resets in traffic, with the analysis results stood in
+longmix               four ports at line rate with preemption handling on and snap
+                      128, 64- and 65-octet frames with one frame in twenty an
+                      express frame of 2,000 to 9,216 octets, first into an ideal
+                      AXI slave and then into one that takes 80 % of beats and
+                      answers each burst 2 us after its last beat; every frame
+                      recorded once, no drop marker, BLD_DROPS and PK_DROPS 0
+====================  ==============================================================
+
 2.4 Formal proofs
 -----------------
 
