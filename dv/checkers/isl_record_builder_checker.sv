@@ -38,6 +38,8 @@ module isl_record_builder_checker #(
     input wire            open_reg,
     input wire            p2_valid_reg,
     input wire [     2:0] dq_count_reg,
+    input wire [     1:0] dq_read_reg,
+    input wire [POOL-1:0] wait_mask,
     input wire [    12:0] head_ptr_reg,
     input wire [    12:0] tail_ptr_reg,
     input wire            begin_valid,
@@ -215,6 +217,27 @@ module isl_record_builder_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (written & ~pend_reg) == '0)
   else $error("line written without a pending flag");
 
+  // Once a second descriptor waits, the oldest one's lines are written
+  // ahead of packer reads, one a cycle. The run counts the cycles in a row
+  // that one head has waited so.
+  logic [$clog2(POOL)+1:0] wait_run;
+  logic [             1:0] wait_head;
+
+  always @(posedge clk) begin
+    wait_head <= dq_read_reg;
+    if (!rst_n || wait_mask == '0) begin
+      wait_run <= '0;
+    end else if (wait_run != '0 && dq_read_reg == wait_head) begin
+      wait_run <= wait_run + 1'b1;
+    end else begin
+      wait_run <= 1;
+    end
+  end
+
+  a_wait_written :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_run <= POOL)
+  else $error("oldest descriptor still waits for its lines after %0d cycles", POOL);
+
   // -------------------------------------------------------------------------
   // Read port
   // -------------------------------------------------------------------------
@@ -264,6 +287,8 @@ bind isl_record_builder isl_record_builder_checker #(
     .open_reg      (open_reg),
     .p2_valid_reg  (p2_valid_reg),
     .dq_count_reg  (u_space.dq_count_reg),
+    .dq_read_reg   (u_space.dq_read_reg),
+    .wait_mask     (u_space.wait_mask),
     .head_ptr_reg  (head_ptr_reg),
     .tail_ptr_reg  (u_space.tail_ptr_reg),
     .begin_valid   (u_buffer.begin_valid),
