@@ -133,12 +133,12 @@ by unit on ASAP7 with the stock OpenROAD flow (`$FLOW_HOME`). Every unit
 is taken from one settings file (`pnr/config.mk`) and the block's constraints
 (`syn/isl_tsn_analyzer.sdc`). Its unit branch times the unit's clock at
 2,560 ps with an estimate of the clock tree's latency, times the ports that
-face a neighbouring unit against a virtual clock of the same latency, with
-the wire and the neighbour's flop as their budget, and gives the ports that
-are block pins the block's minimum and maximum delays. `make synth-unit`
-uses the same branch. The layouts in the results table were run under the
-earlier unit branch, which gave every port the block pins' delays. Timing
-is analysed at the WC and BC corners. Each unit is first synthesized alone,
+face a neighbouring unit against the clock's arrival at one of the unit's
+registers, with the wire and the neighbour's flop as their budget, and gives
+the ports that are block pins the block's minimum and maximum delays. Before
+the tree is built that arrival is the estimate, and after it the built
+tree's at each corner, since the neighbour sits on the same tree. `make
+synth-unit` uses the same branch. Timing is analysed at the WC and BC corners. Each unit is first synthesized alone,
 then placed and routed, and then `pnr/check_reports.py` reads the flow's
 reports and the routed netlist is proved equal to the RTL.
 `make pnr-unit UNIT=isl_rx_port` runs one unit. The tools behind these
