@@ -476,12 +476,12 @@ module isl_event_builder #(
   // =========================================================================
   // Cycle 13: join the mPacket results
   // =========================================================================
-  wire [  `ISL_PG_W:0] pg_now = pg_line_reg[ANL];
-  wire [  `ISL_PT_W:0] pt_now = pt_line_reg[ANL];
-  wire                 unused = &{1'b0, in_ctrl[41:28], pt_now[`ISL_PT_RSV]};
-  wire                 pt_frame_end = pt_now[`ISL_PT_W] & pt_now[`ISL_PT_FRAME_END];
-  reg  [`ISL_EV_W-1:0] end_event;
-  reg  [`ISL_EV_W-1:0] entry_event;
+  wire [`ISL_PG_W:0] pg_now = pg_line_reg[ANL];
+  wire [`ISL_PT_W:0] pt_now = pt_line_reg[ANL];
+  wire unused = &{1'b0, in_ctrl[41:28], pt_now[`ISL_PT_RSV], in_entry_reg[`ISL_RXE_TAG]};
+  wire pt_frame_end = pt_now[`ISL_PT_W] & pt_now[`ISL_PT_FRAME_END];
+  reg [`ISL_EV_W-1:0] end_event;
+  reg [`ISL_EV_W-1:0] entry_event;
 
   always @* begin
     entry_event                  = {`ISL_EV_W{1'b0}};

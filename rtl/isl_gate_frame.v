@@ -607,6 +607,6 @@ module isl_gate_frame (
   assign pg_data  = pg_data_reg;
   assign overrun  = overrun_reg;
 
-  wire unused_bits = ^{p5_x_reg[15:0], a_sel, a_succ, rx_ctrl[41:16]};
+  wire unused_bits = ^{p5_x_reg[15:0], a_sel, a_succ, rx_ctrl[41:16], s_rx_entry[`ISL_RXE_TAG]};
 
 endmodule

@@ -13,8 +13,7 @@ module isl_hdr_front (
     input wire [`ISL_HP_G1_W-1:0] cfg_g1,
 
     // Stage 0
-    output wire                 s0_start,
-    output wire [`ISL_NS_W-1:0] s0_ns,
+    output wire s0_start,
 
     // Stage 1
     output wire                     s1_start,
@@ -364,7 +363,6 @@ module isl_hdr_front (
   // Outputs
   // ===========================================================================
   assign s0_start      = in_start;
-  assign s0_ns         = in_payload;
   assign s1_start      = s1_start_reg;
   assign s1_hb_next    = hb_next;
   assign s1_rel        = s1_rel_reg;
@@ -379,6 +377,6 @@ module isl_hdr_front (
   assign hb            = {hb_reg[1], hb_reg[0]};
   assign d1            = {d1_reg[1], d1_reg[0]};
 
-  wire unused_front = &{1'b0, l3pos[6:5], kept[4], in_ctrl};
+  wire unused_front = &{1'b0, l3pos[6:5], kept[4], in_ctrl, s_rx_entry[`ISL_RXE_TAG]};
 
 endmodule

@@ -11,7 +11,6 @@ module isl_hdr_parser #(
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   cfg_apply,
-    input  wire [           63:0] cfg_key,
     input  wire                   rb_valid,
     input  wire                   rb_write,
     input  wire [           19:0] rb_addr,
@@ -44,7 +43,6 @@ module isl_hdr_parser #(
   wire [`ISL_HP_G2_W-1:0] cfg_g2;
   wire [`ISL_HP_G3_W-1:0] cfg_g3;
   wire                    s0_start;
-  wire [   `ISL_NS_W-1:0] s0_ns;
   wire                    s1_start;
   wire                    s2_start;
 
@@ -54,7 +52,6 @@ module isl_hdr_parser #(
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg_apply(cfg_apply),
-      .cfg_key  (cfg_key),
       .rb_valid (rb_valid),
       .rb_write (rb_write),
       .rb_addr  (rb_addr),
@@ -62,7 +59,7 @@ module isl_hdr_parser #(
       .rb_ack   (rb_ack),
       .rb_rdata (rb_rdata),
       .s0_start (s0_start),
-      .s0_ns    (s0_ns),
+      .s0_bank  (s_rx_entry[`ISL_RXE_BANK]),
       .cfg_g1   (cfg_g1),
       .cfg_g2   (cfg_g2),
       .cfg_g3   (cfg_g3)
@@ -102,7 +99,6 @@ module isl_hdr_parser #(
       .s_rx_entry   (s_rx_entry),
       .cfg_g1       (cfg_g1),
       .s0_start     (s0_start),
-      .s0_ns        (s0_ns),
       .s1_start     (s1_start),
       .s1_hb_next   (s1_hb_next),
       .s1_rel       (s1_rel),

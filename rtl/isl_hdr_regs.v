@@ -1,5 +1,5 @@
 // =============================================================================
-// isl_hdr_regs.v : header parser registers and adopted settings
+// isl_hdr_regs.v : header parser registers and applied settings
 // =============================================================================
 
 `include "isl_defs.vh"
@@ -11,7 +11,6 @@ module isl_hdr_regs #(
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       cfg_apply,
-    input  wire [      `ISL_NS_W-1:0] cfg_key,
     input  wire                       rb_valid,
     input  wire                       rb_write,
     input  wire [`ISL_REG_ADDR_W-1:0] rb_addr,
@@ -19,7 +18,7 @@ module isl_hdr_regs #(
     output wire                       rb_ack,
     output wire [`ISL_REG_DATA_W-1:0] rb_rdata,
     input  wire                       s0_start,
-    input  wire [      `ISL_NS_W-1:0] s0_ns,
+    input  wire                       s0_bank,
     output wire [   `ISL_HP_G1_W-1:0] cfg_g1,
     output wire [   `ISL_HP_G2_W-1:0] cfg_g2,
     output wire [   `ISL_HP_G3_W-1:0] cfg_g3
@@ -152,11 +151,8 @@ module isl_hdr_regs #(
   assign rb_rdata = rdata_reg;
 
   // ===========================================================================
-  // Apply, delayed to each adopting stage
+  // Apply, delayed to the stages of groups 2 and 3
   // ===========================================================================
-  // A START reaches the group of stage k in cycle k after its take, so the
-  // apply reaches that group k - 1 cycles late. An apply pulsed in the cycle
-  // of a take is thereby adopted or passed over alike by all three groups.
   always @(posedge clk) begin
     if (!rst_n) begin
       apply_d1_reg <= 1'b0;
@@ -168,42 +164,52 @@ module isl_hdr_regs #(
   end
 
   // ===========================================================================
-  // Time compare of each START
+  // Bank of each START, delayed to each stage
   // ===========================================================================
-  // The START time is compared in its take cycle, against the key of the last
-  // apply and against the key of an apply in that same cycle, and the result
-  // follows the START to each group. The groups are given the largest time,
-  // so each adopts on its pending flag and this result, from flops only.
-  reg  [`ISL_NS_W-1:0] last_key_reg;
-  reg                  reach_last_reg;
-  reg                  reach_new_reg;
-  reg                  reach_s2_reg;
-  reg                  reach_s3_reg;
+  // A stage keeps the bank of the last START that passed it, so the rest of
+  // the mPacket stays under that START's apply.
+  reg  start_s1_reg;
+  reg  start_s2_reg;
+  reg  start_s3_reg;
+  reg  bank_s1_reg;
+  reg  bank_s2_reg;
+  reg  bank_s3_reg;
+  reg  held_s1_reg;
+  reg  held_s2_reg;
+  reg  held_s3_reg;
 
-  wire                 reach_s1 = apply_d1_reg ? reach_new_reg : reach_last_reg;
+  wire select_s1 = start_s1_reg ? bank_s1_reg : held_s1_reg;
+  wire select_s2 = start_s2_reg ? bank_s2_reg : held_s2_reg;
+  wire select_s3 = start_s3_reg ? bank_s3_reg : held_s3_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      last_key_reg   <= {`ISL_NS_W{1'b0}};
-      reach_last_reg <= 1'b0;
-      reach_new_reg  <= 1'b0;
-      reach_s2_reg   <= 1'b0;
-      reach_s3_reg   <= 1'b0;
+      start_s1_reg <= 1'b0;
+      start_s2_reg <= 1'b0;
+      start_s3_reg <= 1'b0;
+      bank_s1_reg  <= 1'b0;
+      bank_s2_reg  <= 1'b0;
+      bank_s3_reg  <= 1'b0;
+      held_s1_reg  <= 1'b0;
+      held_s2_reg  <= 1'b0;
+      held_s3_reg  <= 1'b0;
     end else begin
-      if (cfg_apply) begin
-        last_key_reg <= cfg_key;
-      end
-      reach_last_reg <= s0_start && s0_ns >= last_key_reg;
-      reach_new_reg  <= s0_start && s0_ns >= cfg_key;
-      reach_s2_reg   <= reach_s1;
-      reach_s3_reg   <= reach_s2_reg;
+      start_s1_reg <= s0_start;
+      start_s2_reg <= start_s1_reg;
+      start_s3_reg <= start_s2_reg;
+      bank_s1_reg  <= s0_bank;
+      bank_s2_reg  <= bank_s1_reg;
+      bank_s3_reg  <= bank_s2_reg;
+      held_s1_reg  <= select_s1;
+      held_s2_reg  <= select_s2;
+      held_s3_reg  <= select_s3;
     end
   end
 
   // ===========================================================================
-  // Adopted groups
+  // Applied groups
   // ===========================================================================
-  // The comparator anchors are adopted with group 1 and carried to stage 2
+  // The comparator anchors are taken with group 1 and carried to stage 2
   // beside the offsets, so that the anchor select starts from flops.
   wire [`ISL_HP_G1_W-1:0] shadow_g1 = {
     ip_types_reg, anchor_reg, offset_reg, sid_reg, class_reg, ptpe_reg, rtag_reg, tpid_reg
@@ -225,51 +231,45 @@ module isl_hdr_regs #(
   wire [`ISL_HP_G2_W-1:0] applied_g2;
   wire [`ISL_HP_G3_W-1:0] applied_g3;
 
-  isl_cfg_adopt #(
+  isl_cfg_bank #(
       .WIDTH(`ISL_HP_G1_W),
       .RESET(G1_RESET)
-  ) u_adopt_g1 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .shadow    (shadow_g1),
-      .cfg_apply (cfg_apply),
-      .cfg_key   (cfg_key),
-      .item_valid(reach_s1),
-      .item_ns   ({`ISL_NS_W{1'b1}}),
-      .applied   (applied_g1),
-      .active    (cfg_g1)
+  ) u_bank_g1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .shadow   (shadow_g1),
+      .cfg_apply(cfg_apply),
+      .select   (select_s1),
+      .active   (cfg_g1),
+      .applied  (applied_g1)
   );
 
-  isl_cfg_adopt #(
+  isl_cfg_bank #(
       .WIDTH(`ISL_HP_G2_W),
       .RESET({`ISL_HP_G2_W{1'b0}})
-  ) u_adopt_g2 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .shadow    (shadow_g2),
-      .cfg_apply (apply_d1_reg),
-      .cfg_key   (cfg_key),
-      .item_valid(reach_s2_reg),
-      .item_ns   ({`ISL_NS_W{1'b1}}),
-      .applied   (applied_g2),
-      .active    (cfg_g2)
+  ) u_bank_g2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .shadow   (shadow_g2),
+      .cfg_apply(apply_d1_reg),
+      .select   (select_s2),
+      .active   (cfg_g2),
+      .applied  (applied_g2)
   );
 
-  isl_cfg_adopt #(
+  isl_cfg_bank #(
       .WIDTH(`ISL_HP_G3_W),
       .RESET(`ISL_HP_PORTS_RESET)
-  ) u_adopt_g3 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .shadow    (ports_reg),
-      .cfg_apply (apply_d2_reg),
-      .cfg_key   (cfg_key),
-      .item_valid(reach_s3_reg),
-      .item_ns   ({`ISL_NS_W{1'b1}}),
-      .applied   (applied_g3),
-      .active    (cfg_g3)
+  ) u_bank_g3 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .shadow   (ports_reg),
+      .cfg_apply(apply_d2_reg),
+      .select   (select_s3),
+      .active   (cfg_g3),
+      .applied  (applied_g3)
   );
 
-  wire unused_applied = &{1'b0, applied_g1, applied_g2, applied_g3, unused_addr};
+  wire unused_applied = &{1'b0, applied_g1, applied_g2, applied_g3};
 
 endmodule

@@ -21,6 +21,7 @@ module isl_port_pipe #(
     // Configuration
     input wire                      cfg_apply,
     input wire [     `ISL_NS_W-1:0] cfg_key,
+    input wire [    `ISL_TAG_W-1:0] cfg_tag,
     input wire [`ISL_LATCOMP_W-1:0] cfg_latcomp,
     input wire [    `ISL_LEN_W-1:0] cfg_snap_len,
     input wire                      cfg_filter_en,
@@ -121,6 +122,20 @@ module isl_port_pipe #(
   assign rx_take = s_rx_valid && builder_ready;
   assign s_rx_ready = builder_ready;
 
+  // ===========================================================================
+  // Apply tag to bank
+  // ===========================================================================
+  wire [`ISL_RXE_W-1:0] rx_entry;
+
+  isl_cfg_tag_gate u_tag_gate (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg_apply (cfg_apply),
+      .cfg_tag   (cfg_tag),
+      .s_rx_entry(s_rx_entry),
+      .m_rx_entry(rx_entry)
+  );
+
   // Each unit acknowledges only its own slice. Read data is taken only with
   // its acknowledge, because a unit may hold stale data between accesses.
   assign rb_ack = parse_ack || pt_ack || gate_ack;
@@ -137,7 +152,6 @@ module isl_port_pipe #(
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg_apply   (cfg_apply),
-      .cfg_key     (cfg_key),
       .rb_valid    (rb_valid_parse),
       .rb_write    (rb_write),
       .rb_addr     (rb_addr),
@@ -145,7 +159,7 @@ module isl_port_pipe #(
       .rb_ack      (parse_ack),
       .rb_rdata    (parse_rdata),
       .s_rx_valid  (rx_take),
-      .s_rx_entry  (s_rx_entry),
+      .s_rx_entry  (rx_entry),
       .pw_cmp      (pw_cmp),
       .pw_oct      (pw_oct),
       .pe_valid    (pe_valid),
@@ -183,7 +197,7 @@ module isl_port_pipe #(
       .rb_ack      (gate_ack),
       .rb_rdata    (gate_rdata),
       .s_rx_valid  (rx_take),
-      .s_rx_entry  (s_rx_entry),
+      .s_rx_entry  (rx_entry),
       .pe_valid    (pe_valid),
       .pe_class    (pe_class),
       .gw_open     (gw_open),
@@ -204,7 +218,6 @@ module isl_port_pipe #(
       .rst_n         (rst_n),
       .cfg_preempt   (cfg_preempt),
       .cfg_apply     (cfg_apply),
-      .cfg_key       (cfg_key),
       .rb_valid      (rb_valid_pt),
       .rb_write      (rb_write),
       .rb_addr       (rb_addr),
@@ -212,7 +225,7 @@ module isl_port_pipe #(
       .rb_ack        (pt_ack),
       .rb_rdata      (pt_rdata),
       .s_rx_valid    (rx_take),
-      .s_rx_entry    (s_rx_entry),
+      .s_rx_entry    (rx_entry),
       .s_rx_src_reset(s_rx_src_reset),
       .pc_valid      (pc_valid),
       .pc_class      (pc_class),
@@ -235,7 +248,7 @@ module isl_port_pipe #(
       .clk           (clk),
       .rst_n         (rst_n),
       .s_rx_valid    (rx_take),
-      .s_rx_entry    (s_rx_entry),
+      .s_rx_entry    (rx_entry),
       .s_rx_src_reset(s_rx_src_reset),
       .pw_cmp        (pw_cmp),
       .pw_oct        (pw_oct),
@@ -266,14 +279,13 @@ module isl_port_pipe #(
       .core_time      (core_time),
       .cfg_latcomp    (cfg_latcomp),
       .cfg_apply      (cfg_apply),
-      .cfg_key        (cfg_key),
       .cfg_snap_len   (cfg_snap_len),
       .cfg_filter_en  (cfg_filter_en),
       .cfg_filter_mask(cfg_filter_mask),
       .cfg_filter_cmp (cfg_filter_cmp),
       .s_rx_valid     (s_rx_valid),
       .s_rx_ready     (builder_ready),
-      .s_rx_entry     (s_rx_entry),
+      .s_rx_entry     (rx_entry),
       .s_rx_src_reset (s_rx_src_reset),
       .ph_valid       (ph_valid),
       .ph_data        (ph_data),

@@ -12,9 +12,8 @@ module isl_preempt_tracker #(
     input wire rst_n,
 
     // Configuration
-    input wire                 cfg_preempt,
-    input wire                 cfg_apply,
-    input wire [`ISL_NS_W-1:0] cfg_key,
+    input wire cfg_preempt,
+    input wire cfg_apply,
 
     // Register bus
     input  wire                       rb_valid,
@@ -107,28 +106,38 @@ module isl_preempt_tracker #(
   // -------------------------------------------------------------------------
   // Mode and minimum lengths in effect
   // -------------------------------------------------------------------------
+  // Each START selects the bank of its own apply, and the rest of its
+  // mPacket keeps it.
   wire [   LW-1:0] min_frag_shadow;
   wire [   LW-1:0] min_final_shadow;
   wire [CFG_W-1:0] cfg_applied;
   wire [CFG_W-1:0] cfg_active;
+  reg              held_bank_reg;
+  wire             select_bank = is_start ? in_entry_reg[`ISL_RXE_BANK] : held_bank_reg;
 
-  isl_cfg_adopt #(
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_bank_reg <= 1'b0;
+    end else begin
+      held_bank_reg <= select_bank;
+    end
+  end
+
+  isl_cfg_bank #(
       .WIDTH(CFG_W),
       .RESET(CFG_RESET)
-  ) u_adopt (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .shadow    ({cfg_preempt, min_final_shadow, min_frag_shadow}),
-      .cfg_apply (cfg_apply),
-      .cfg_key   (cfg_key),
-      .item_valid(is_start),
-      .item_ns   (in_payload),
-      .applied   (cfg_applied),
-      .active    (cfg_active)
+  ) u_bank (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .shadow   ({cfg_preempt, min_final_shadow, min_frag_shadow}),
+      .cfg_apply(cfg_apply),
+      .select   (select_bank),
+      .active   (cfg_active),
+      .applied  (cfg_applied)
   );
 
-  // An END entry never meets an adoption, so its lengths are compared with
-  // last cycle's values, which keeps the key compare off that path.
+  // An END entry never starts an mPacket, so its lengths are compared with
+  // last cycle's values, which keeps the bank select off that path.
   reg [2*LW-1:0] min_active_reg;
 
   always @(posedge clk) begin
@@ -316,7 +325,9 @@ module isl_preempt_tracker #(
   // =========================================================================
   wire unused_pg = &{1'b0, pg_data[`ISL_PG_CLOSED_GAP], pg_data[`ISL_PG_OPEN_LAST],
                      pg_data[`ISL_PG_OPEN_FIRST], pg_data[`ISL_PG_LEFT], pg_data[7:0]};
-  wire unused_entry = &{1'b0, in_ctrl[41:28], in_ctrl[26:24], cfg_applied[CFG_W-1]};
+  wire unused_entry = &{
+    1'b0, in_ctrl[41:28], in_ctrl[26:24], cfg_applied[CFG_W-1], in_entry_reg[`ISL_RXE_STALE]
+  };
 
   isl_pt_regs #(
       .PORT(PORT)

@@ -17,7 +17,6 @@ module isl_record_builder #(
     // Configuration
     input wire [`ISL_LATCOMP_W-1:0] cfg_latcomp,
     input wire                      cfg_apply,
-    input wire [     `ISL_NS_W-1:0] cfg_key,
     input wire [    `ISL_LEN_W-1:0] cfg_snap_len,
     input wire                      cfg_filter_en,
     input wire [   `ISL_FILT_W-1:0] cfg_filter_mask,
@@ -135,12 +134,10 @@ module isl_record_builder #(
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_apply      (cfg_apply),
-      .cfg_key        (cfg_key),
       .cfg_snap_len   (cfg_snap_len),
       .cfg_filter_en  (cfg_filter_en),
       .cfg_filter_mask(cfg_filter_mask),
       .cfg_filter_cmp (cfg_filter_cmp),
-      .take_valid     (s_rx_valid),
       .take_entry     (s_rx_entry),
       .item_start     (is_start),
       .adopt          (adopt),
@@ -587,6 +584,6 @@ module isl_record_builder #(
   );
 
   // Entry fields for other units
-  wire unused_inputs = &{1'b0, in_ctrl[41:24], in_ctrl[`ISL_RXS_PREEMPT], pre_time};
+  wire unused_inputs = &{1'b0, in_ctrl[41:24], in_ctrl[`ISL_RXS_PREEMPT], pre_time, in_entry[`ISL_RXE_TAG]};
 
 endmodule

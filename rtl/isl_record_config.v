@@ -1,5 +1,5 @@
 // =============================================================================
-// isl_record_config.v : builder configuration adopted at its key
+// isl_record_config.v : builder configuration of each START's apply
 // =============================================================================
 
 `include "isl_defs.vh"
@@ -9,14 +9,12 @@ module isl_record_config (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   cfg_apply,
-    input wire [  `ISL_NS_W-1:0] cfg_key,
     input wire [ `ISL_LEN_W-1:0] cfg_snap_len,
     input wire                   cfg_filter_en,
     input wire [`ISL_FILT_W-1:0] cfg_filter_mask,
     input wire [  `ISL_CMPS-1:0] cfg_filter_cmp,
 
     // Entries as they are taken from the receive FIFO
-    input wire                  take_valid,
     input wire [`ISL_RXE_W-1:0] take_entry,
 
     // START handled by the builder, ISL_ANL_LAT cycles after its take
@@ -32,14 +30,13 @@ module isl_record_config (
     output wire [     `ISL_CMPS-1:0] filter_cmp
 );
 
-  localparam NS_W = `ISL_NS_W;
   localparam PTR_W = `ISL_BLD_PTR_W;
   localparam LEN_W = `ISL_LEN_W;
   localparam RLEN_W = `ISL_REC_LEN_W;
   localparam CMP_W = `ISL_CMPS;
   localparam FILT_W = `ISL_FILT_W;
 
-  // The decision is made in the cycle after the take and reaches the builder
+  // The bank is registered in the cycle after the take and reaches the builder
   // with the START it belongs to
   localparam LINE = `ISL_ANL_LAT - 1;
 
@@ -52,8 +49,8 @@ module isl_record_config (
   // Applied values, in two banks
   // =========================================================================
   // Each apply fills the bank that the previous one did not, so a START still
-  // in the delay line keeps the values it adopted. Applies are at least the
-  // settling time apart, far more than the delay line.
+  // in the delay line keeps the values of its own apply. Applies are at least
+  // the settling time apart, far more than the delay line.
   reg                  bank_reg;
   reg     [ LEN_W-1:0] bank_snap_reg [0:1];
   reg     [RLEN_W-1:0] bank_need_reg [0:1];
@@ -92,59 +89,22 @@ module isl_record_config (
   end
 
   // =========================================================================
-  // Adoption, decided for each START at its take
+  // Bank of each START, carried beside the builder's delay line
   // =========================================================================
-  // The key compare is split in halves in the take cycle. An apply in that
-  // cycle is compared with its own key, because it reaches the START.
-  reg  [NS_W-1:0] key_reg;
-  reg             pending_reg;
-  reg             take_start_reg;
-  reg             cmp_hi_gt_reg;
-  reg             cmp_hi_eq_reg;
-  reg             cmp_lo_ge_reg;
-  wire [NS_W-1:0] key_now;
-  wire [NS_W-1:0] take_ns;
-  wire            take_start;
-  wire            decide;
-
-  assign key_now = cfg_apply ? cfg_key : key_reg;
-  assign take_ns = take_entry[`ISL_RXE_PAYLOAD];
-  assign take_start = take_valid && take_entry[`ISL_RXE_TYPE] == `ISL_RXT_START;
-  assign decide     = take_start_reg && pending_reg &&
-                      (cmp_hi_gt_reg || (cmp_hi_eq_reg && cmp_lo_ge_reg));
-
-  always @(posedge clk) begin
-    cmp_hi_gt_reg <= take_ns[63:32] > key_now[63:32];
-    cmp_hi_eq_reg <= take_ns[63:32] == key_now[63:32];
-    cmp_lo_ge_reg <= take_ns[31:0] >= key_now[31:0];
-    if (!rst_n) begin
-      key_reg        <= {NS_W{1'b0}};
-      pending_reg    <= 1'b1;
-      bank_reg       <= 1'b0;
-      take_start_reg <= 1'b0;
-    end else begin
-      take_start_reg <= take_start;
-      if (cfg_apply) begin
-        key_reg     <= cfg_key;
-        pending_reg <= 1'b1;
-        bank_reg    <= !bank_reg;
-      end else if (decide) begin
-        pending_reg <= 1'b0;
-      end
-    end
-  end
-
-  // Decision and bank, carried beside the builder's delay line
-  reg [LINE-1:0] line_adopt_reg;
+  reg            take_bank_reg;
   reg [LINE-1:0] line_bank_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      line_adopt_reg <= {LINE{1'b0}};
-      line_bank_reg  <= {LINE{1'b0}};
+      bank_reg      <= 1'b0;
+      take_bank_reg <= 1'b0;
+      line_bank_reg <= {LINE{1'b0}};
     end else begin
-      line_adopt_reg <= {line_adopt_reg[LINE-2:0], decide};
-      line_bank_reg  <= {line_bank_reg[LINE-2:0], bank_reg};
+      if (cfg_apply) begin
+        bank_reg <= !bank_reg;
+      end
+      take_bank_reg <= take_entry[`ISL_RXE_BANK];
+      line_bank_reg <= {line_bank_reg[LINE-2:0], take_bank_reg};
     end
   end
 
@@ -159,7 +119,8 @@ module isl_record_config (
   reg  [FILT_W-1:0] filter_mask_reg;
   reg  [ CMP_W-1:0] filter_cmp_reg;
 
-  assign adopt          = item_start && line_adopt_reg[LINE-1];
+  // Every START loads the values of its own bank
+  assign adopt          = item_start;
   assign snap_use       = adopt ? bank_snap_reg[use_bank] : snap_reg;
   assign pre_keep_limit = bank_keep_reg[use_bank];
   assign filter_en      = filter_en_reg;
@@ -182,6 +143,14 @@ module isl_record_config (
   end
 
   // Rounding bits kept only for their carry, and entry fields for other units
-  wire unused_inputs = &{1'b0, snap_round[0][2:0], snap_round[1][2:0], take_entry[41:0]};
+  wire unused_inputs = &{
+    1'b0,
+    snap_round[0][2:0],
+    snap_round[1][2:0],
+    take_entry[`ISL_RXE_STALE],
+    take_entry[`ISL_RXE_TYPE],
+    take_entry[`ISL_RXE_PAYLOAD],
+    take_entry[`ISL_RXE_CTRL]
+  };
 
 endmodule

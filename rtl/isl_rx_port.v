@@ -29,7 +29,7 @@ module isl_rx_port (
   localparam CRC_W = 32;
   localparam OS_DATA_W = 24;
   localparam TYPE_W = 2;
-  localparam CTRL_W = `ISL_RXE_W - `ISL_RXD_W - TYPE_W;
+  localparam CTRL_W = `ISL_RXE_W - `ISL_TAG_W - `ISL_RXD_W - TYPE_W;
   localparam KEY_LOW_W = 24;
   localparam [CRC_W-1:0] CRC_INIT = 32'hFFFFFFFF;
   localparam [CRC_W-1:0] CRC_ZERO = 32'h00000000;
@@ -69,6 +69,7 @@ module isl_rx_port (
   reg  [    `ISL_LEN_W-1:0] active_max_len_reg;
   reg  [`ISL_LATCOMP_W-1:0] active_latcomp_reg;
   reg  [     `ISL_CT_W-1:0] active_codes_reg;
+  reg  [    `ISL_TAG_W-1:0] active_tag_reg;
   reg                       pending_valid_reg;
   reg  [   `ISL_PCFG_W-1:0] pending_reg;
 
@@ -78,7 +79,13 @@ module isl_rx_port (
   reg  [    `ISL_LEN_W-1:0] judged_max_len_reg;
   reg  [`ISL_LATCOMP_W-1:0] judged_latcomp_reg;
   reg  [     `ISL_CT_W-1:0] judged_codes_reg;
+  reg  [    `ISL_TAG_W-1:0] judged_tag_reg;
   reg  [     KEY_LOW_W-1:0] judged_key_low_reg;
+
+  reg  [    `ISL_LEN_W-1:0] packet_max_len_reg;
+
+  reg                       fifo_open_reg;
+  wire                      core_close = fifo_open_reg && !fifo_open;
 
   wire [`ISL_LATCOMP_W-1:0] pending_latcomp = pending_reg[`ISL_PCFG_LATCOMP];
   wire [    `ISL_LEN_W-1:0] pending_max_len = pending_reg[`ISL_PCFG_MAX_LEN];
@@ -153,7 +160,7 @@ module isl_rx_port (
       .cur_ctrl    (pin_ctrl_reg),
       .prev_data   (prev_data_reg),
       .prev_ctrl   (prev_ctrl_reg),
-      .max_len     (active_max_len_reg),
+      .max_len     (packet_max_len_reg),
       .m_valid     (item_valid),
       .m_type      (item_type),
       .m_data      (item_data),
@@ -212,6 +219,18 @@ module isl_rx_port (
     end
   end
 
+  // The event of discarded starts is marked, because its time can lie behind
+  // starts already delivered and so cannot decide an adoption.
+  reg item_owed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      item_owed_reg <= 1'b0;
+    end else begin
+      item_owed_reg <= item_late_line;
+    end
+  end
+
   // A start delivered a cycle late keeps the time of its own word, and a
   // start that waited or the event of discarded starts takes its saved one.
   always @(posedge clk) begin
@@ -254,14 +273,21 @@ module isl_rx_port (
   reg [     HALF_W-1:0] hold_high_inc_reg;
   reg [  LOW_SUM_W-1:0] hold_low_reg;
   reg                   hold_locked_reg;
+  reg                   hold_owed_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_valid_reg <= 1'b0;
+      hold_owed_reg  <= 1'b0;
     end else begin
       hold_valid_reg <= item_valid;
+      hold_owed_reg  <= item_valid && item_owed_reg;
     end
   end
+
+  // Without an item the time is taken at lane 0, so that the key compare
+  // below tells whether the port time itself has passed the key.
+  wire [3:0] hold_position = item_valid ? item_position : 4'd0;
 
   always @(posedge clk) begin
     hold_type_reg <= item_type;
@@ -277,7 +303,7 @@ module isl_rx_port (
     hold_high_dec_reg <= item_high_dec_reg;
     hold_high_inc_reg <= item_high_inc_reg;
     hold_low_reg <= {1'b0, item_low_reg} + {{(LOW_SUM_W - `ISL_RX_OFS_W) {1'b0}}, offset(
-        item_position
+        hold_position
     )};
     hold_locked_reg <= item_locked_reg;
   end
@@ -302,6 +328,8 @@ module isl_rx_port (
   reg                    check_key_high_eq_reg;
   reg                    check_replaced_reg;
   reg                    check_locked_reg;
+  reg                    check_idle_reg;
+  reg                    check_owed_reg;
   reg  [`ISL_KIND_W-1:0] check_kind_cur_reg;
   reg  [            1:0] check_frame_cur_reg;
   reg  [            1:0] check_frag_cur_reg;
@@ -314,6 +342,8 @@ module isl_rx_port (
   reg  [  OS_DATA_W-1:0] check_line_data_reg;
 
   wire                   check_is_start = check_valid_reg && (check_type_reg == `ISL_RXT_START);
+  wire                   check_is_data = check_valid_reg && (check_type_reg == `ISL_RXT_DATA);
+  wire                   check_is_line = check_valid_reg && (check_type_reg == `ISL_RXT_LINE);
 
   // -------------------------------------------------------------------------
   // Hold stage: last flag, CRC octets and check octets
@@ -413,6 +443,7 @@ module isl_rx_port (
   reg [CRC_W-1:0] frame_crc_reg;
 
   reg packet_enable_reg;
+  reg [`ISL_TAG_W-1:0] packet_tag_reg;
   reg [`ISL_KIND_W-1:0] packet_kind_reg;
   reg [1:0] packet_frame_reg;
   reg [1:0] packet_frag_reg;
@@ -421,12 +452,43 @@ module isl_rx_port (
   // Check stage: configuration adoption and start fields
   // -------------------------------------------------------------------------
   wire [KEY_LOW_W-1:0] pending_time_ns_low = check_time_pending_reg[`ISL_FRAC_W+:KEY_LOW_W];
+  wire key_reached = check_key_high_gt_reg ||
+        (check_key_high_eq_reg && (pending_time_ns_low >= judged_key_low_reg));
+
+  // Every START and line event takes the pending word once its own time under
+  // that word reaches the key. Items reach this stage in time order, except
+  // the event of discarded starts, which takes the word in force. A line
+  // event does not adopt a word that was replaced a cycle ago, because a line
+  // event right behind it would find neither word in its fields.
+  wire check_is_item = check_is_start || (check_is_line && !check_owed_reg && !check_replaced_reg);
+  wire item_reach = check_is_item && key_reached;
+
+  // An idle port adopts from its own time, a few cycles after that time
+  // reached the key, so that every item still in flight lies past the key.
+  reg floor_reg;
+  reg [1:0] floor_age_reg;
+  wire floor_adopt = floor_reg && (floor_age_reg == 2'd3);
+  wire floor_hit = check_idle_reg && key_reached && judged_valid_reg && pending_valid_reg &&
+        !check_replaced_reg;
+
   // The first word after a reset is adopted whatever its key, because the port
   // time restarts from 0 and cannot be judged until the servo acquires it.
   reg restart_reg;
-  wire key_reached = restart_reg || check_key_high_gt_reg ||
-        (check_key_high_eq_reg && (pending_time_ns_low >= judged_key_low_reg));
-  wire adopt = check_is_start && judged_valid_reg && key_reached;
+
+  // The item behind an adoption had its fields under the active word computed
+  // against the old one, so it adopts the same word again.
+  reg follow_reg;
+  wire adopt = judged_valid_reg && (restart_reg || item_reach || floor_adopt || follow_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || core_close) begin
+      follow_reg <= 1'b0;
+    end else begin
+      follow_reg <= adopt && !follow_reg && !check_replaced_reg;
+    end
+  end
+
+  wire [`ISL_TAG_W-1:0] item_tag = adopt ? judged_tag_reg : active_tag_reg;
 
   wire [`ISL_KIND_W-1:0] start_kind = adopt ? check_kind_pending_reg : check_kind_cur_reg;
   wire [1:0] start_frame = adopt ? check_frame_pending_reg : check_frame_cur_reg;
@@ -435,6 +497,8 @@ module isl_rx_port (
   wire [`ISL_TIME_W-1:0] start_time = adopt ? check_time_pending_reg : check_time_cur_reg;
   wire start_enable = adopt ? judged_enable_reg : active_enable_reg;
   wire start_preempt = adopt ? judged_preempt_reg : active_preempt_reg;
+  wire [`ISL_LEN_W-1:0] start_max_len = adopt ? judged_max_len_reg : active_max_len_reg;
+  wire [`ISL_TIME_W-1:0] line_time = adopt ? check_time_pending_reg : check_time_cur_reg;
 
   wire frame_match = frame_open_reg && (start_frame == frame_number_reg) && (start_frag == frame_expect_reg);
   wire start_is_cont = (start_kind == `ISL_KIND_CONT);
@@ -564,9 +628,13 @@ module isl_rx_port (
     if (!rst_n) begin
       check_valid_reg <= 1'b0;
       check_type_reg  <= `ISL_RXT_DATA;
+      check_idle_reg  <= 1'b0;
+      check_owed_reg  <= 1'b0;
     end else begin
       check_valid_reg <= hold_emit;
       check_type_reg  <= hold_entry_type;
+      check_idle_reg  <= !hold_valid_reg;
+      check_owed_reg  <= hold_owed_reg;
     end
   end
 
@@ -615,8 +683,6 @@ module isl_rx_port (
     end
   end
 
-  wire check_is_data = check_valid_reg && (check_type_reg == `ISL_RXT_DATA);
-  wire check_is_line = check_valid_reg && (check_type_reg == `ISL_RXT_LINE);
   wire packet_preemptable = (packet_kind_reg == `ISL_KIND_START) || (packet_kind_reg == `ISL_KIND_CONT);
   wire frame_update = check_is_data && check_last_reg && packet_preemptable;
 
@@ -625,7 +691,7 @@ module isl_rx_port (
       frame_open_reg <= 1'b0;
     end else if (frame_update) begin
       frame_open_reg <= (check_result == `ISL_CHK_MCRC);
-    end else if (adopt && !judged_preempt_reg) begin
+    end else if (check_is_start && !start_preempt) begin
       frame_open_reg <= 1'b0;
     end
   end
@@ -640,11 +706,15 @@ module isl_rx_port (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      packet_enable_reg <= 1'b0;
-      packet_kind_reg   <= `ISL_KIND_EXPRESS;
+      packet_enable_reg  <= 1'b0;
+      packet_kind_reg    <= `ISL_KIND_EXPRESS;
+      packet_max_len_reg <= `ISL_MAX_LEN_RESET;
+      packet_tag_reg     <= {`ISL_TAG_W{1'b0}};
     end else if (check_is_start) begin
-      packet_enable_reg <= start_enable;
-      packet_kind_reg   <= start_kind;
+      packet_enable_reg  <= start_enable;
+      packet_kind_reg    <= start_kind;
+      packet_max_len_reg <= start_max_len;
+      packet_tag_reg     <= item_tag;
     end
   end
 
@@ -660,19 +730,42 @@ module isl_rx_port (
   // -------------------------------------------------------------------------
   wire [`ISL_LEN_W-1:0] adopted_max_len = (pending_max_len < `ISL_RX_MIN_MAX_LEN) ? `ISL_RX_MIN_MAX_LEN : pending_max_len;
 
+  // A core reset closes the FIFO. The port then returns to its reset word and
+  // drops a pending one, so that it agrees with the core units from there on.
   always @(posedge clk) begin
     if (!rst_n) begin
+      fifo_open_reg <= 1'b0;
+    end else begin
+      fifo_open_reg <= fifo_open;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || core_close) begin
       active_enable_reg  <= 1'b0;
       active_preempt_reg <= 1'b0;
       active_max_len_reg <= `ISL_MAX_LEN_RESET;
       active_latcomp_reg <= {`ISL_LATCOMP_W{1'b0}};
       active_codes_reg   <= `ISL_CT_RESET;
+      active_tag_reg     <= {`ISL_TAG_W{1'b0}};
     end else if (adopt) begin
       active_enable_reg  <= judged_enable_reg;
       active_preempt_reg <= judged_preempt_reg;
       active_max_len_reg <= judged_max_len_reg;
       active_latcomp_reg <= judged_latcomp_reg;
       active_codes_reg   <= judged_codes_reg;
+      active_tag_reg     <= judged_tag_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || cfg_valid || adopt || core_close) begin
+      floor_reg     <= 1'b0;
+      floor_age_reg <= 2'd0;
+    end else if (floor_reg) begin
+      if (floor_age_reg != 2'd3) floor_age_reg <= floor_age_reg + 2'd1;
+    end else if (floor_hit) begin
+      floor_reg <= 1'b1;
     end
   end
 
@@ -680,7 +773,7 @@ module isl_rx_port (
   // The check stage therefore keeps a copy of the word its fields were computed
   // against and adopts that copy, so that every mPacket is judged by one word.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || core_close) begin
       check_replaced_reg <= 1'b0;
       judged_valid_reg   <= 1'b0;
     end else begin
@@ -695,6 +788,7 @@ module isl_rx_port (
     judged_max_len_reg <= adopted_max_len;
     judged_latcomp_reg <= pending_latcomp;
     judged_codes_reg   <= pending_reg[`ISL_PCFG_CODES];
+    judged_tag_reg     <= pending_reg[`ISL_PCFG_TAG];
     judged_key_low_reg <= pending_key[KEY_LOW_W-1:0];
   end
 
@@ -704,6 +798,8 @@ module isl_rx_port (
       pending_valid_reg <= 1'b0;
     end else if (cfg_valid) begin
       pending_valid_reg <= 1'b1;
+    end else if (core_close) begin
+      pending_valid_reg <= 1'b0;
     end else if (adopt && !check_replaced_reg) begin
       pending_valid_reg <= 1'b0;
     end
@@ -734,9 +830,11 @@ module isl_rx_port (
     end
   end
 
-  reg                  entry_valid;
-  reg [`ISL_RXD_W-1:0] entry_payload;
-  reg [    CTRL_W-1:0] entry_ctrl;
+  reg                   entry_valid;
+  reg  [`ISL_RXD_W-1:0] entry_payload;
+  reg  [    CTRL_W-1:0] entry_ctrl;
+
+  wire [`ISL_TAG_W-1:0] entry_tag = check_is_data ? packet_tag_reg : item_tag;
 
   always @* begin
     entry_valid   = 1'b0;
@@ -755,9 +853,9 @@ module isl_rx_port (
       entry_ctrl[`ISL_RXS_PREEMPT]    = start_preempt;
       entry_ctrl[`ISL_RXS_CODE_ERR]   = |check_code_lanes_reg;
     end else if (check_is_line) begin
-      entry_valid                  = active_enable_reg;
-      entry_payload                = check_time_cur_reg[`ISL_TIME_W-1:`ISL_FRAC_W];
-      entry_ctrl[`ISL_RXL_FRAC]    = check_time_cur_reg[`ISL_FRAC_W-1:0];
+      entry_valid                  = adopt ? judged_enable_reg : active_enable_reg;
+      entry_payload                = line_time[`ISL_TIME_W-1:`ISL_FRAC_W];
+      entry_ctrl[`ISL_RXL_FRAC]    = line_time[`ISL_FRAC_W-1:0];
       entry_ctrl[`ISL_RXL_KIND]    = check_line_kind_reg;
       entry_ctrl[`ISL_RXL_OS_DATA] = check_line_data_reg;
     end else if (check_is_data) begin
@@ -797,7 +895,7 @@ module isl_rx_port (
   always @(posedge clk) begin
     out_type_reg  <= check_type_reg;
     out_last_reg  <= check_last_reg;
-    out_entry_reg <= {check_type_reg, entry_payload, entry_ctrl};
+    out_entry_reg <= {entry_tag, check_type_reg, entry_payload, entry_ctrl};
   end
 
   // An mPacket is written whole or from its start until the FIFO closes, never

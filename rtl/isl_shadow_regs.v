@@ -33,6 +33,7 @@ module isl_shadow_regs (
     output wire [   `ISL_PORTS*`ISL_PCFG_W-1:0] pcfg_data,
     output wire                                 cfg_apply,
     output wire [                `ISL_NS_W-1:0] cfg_key,
+    output wire [               `ISL_TAG_W-1:0] cfg_tag,
     output wire [    `ISL_PORTS*`ISL_LEN_W-1:0] cfg_snap_len,
     output wire [               `ISL_PORTS-1:0] cfg_filter_en,
     output wire [   `ISL_PORTS*`ISL_FILT_W-1:0] cfg_filter_mask,
@@ -91,6 +92,7 @@ module isl_shadow_regs (
   reg [NW-1:0] key_next;
   reg [NW-1:0] deadline_reg;
   reg [NW-1:0] deadline_next;
+  reg [`ISL_TAG_W-1:0] tag_reg;
   reg [P*CW-1:0] lag_latcomp_reg;
   reg [P*CW-1:0] lag_latcomp_next;
 
@@ -343,6 +345,7 @@ module isl_shadow_regs (
       refused_reg     <= 1'b0;
       sched_valid_reg <= 1'b0;
       apply_reg       <= 1'b0;
+      tag_reg         <= {`ISL_TAG_W{1'b0}};
       initial_reg     <= 1'b1;
       done_reg        <= 1'b0;
     end else begin
@@ -357,6 +360,7 @@ module isl_shadow_regs (
       refused_reg     <= refused_next;
       sched_valid_reg <= sched_valid_next;
       apply_reg       <= apply_next;
+      tag_reg         <= tag_reg + {{(`ISL_TAG_W - 1) {1'b0}}, apply_next};
       initial_reg     <= 1'b0;
       done_reg        <= done_next;
     end
@@ -394,6 +398,7 @@ module isl_shadow_regs (
   assign cfg_apply   = apply_reg;
   assign pcfg_apply  = apply_reg;
   assign cfg_key     = key_reg;
+  assign cfg_tag     = tag_reg;
 
   genvar g;
   generate
@@ -401,6 +406,7 @@ module isl_shadow_regs (
       wire [CFG_W-1:0] cfg = applied_reg[g*CFG_W+:CFG_W];
 
       assign pcfg_data[g*`ISL_PCFG_W+:`ISL_PCFG_W] = {
+        tag_reg,
         key_reg,
         cfg[CODE_LO+:TW],
         cfg[LAT_LO+:CW],

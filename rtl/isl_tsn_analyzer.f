@@ -10,7 +10,8 @@ rtl/lib/isl_sync2.v
 rtl/isl_analysis.v
 rtl/isl_axil_slave.v
 rtl/isl_capture_packer.v
-rtl/isl_cfg_adopt.v
+rtl/isl_cfg_bank.v
+rtl/isl_cfg_tag_gate.v
 rtl/isl_corr_bin.v
 rtl/isl_corr_hash.v
 rtl/isl_corr_hist.v

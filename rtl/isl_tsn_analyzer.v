@@ -164,6 +164,7 @@ module isl_tsn_analyzer (
   wire [              P*`ISL_PCFG_W-1:0] pcfg_data;
   wire                                   cfg_apply;
   wire [                  `ISL_NS_W-1:0] cfg_key;
+  wire [                 `ISL_TAG_W-1:0] cfg_tag;
   wire [               P*`ISL_LEN_W-1:0] cfg_snap_len;
   wire [                          P-1:0] cfg_filter_en;
   wire [              P*`ISL_FILT_W-1:0] cfg_filter_mask;
@@ -238,6 +239,7 @@ module isl_tsn_analyzer (
       .pcfg_data        (pcfg_data),
       .cfg_apply        (cfg_apply),
       .cfg_key          (cfg_key),
+      .cfg_tag          (cfg_tag),
       .cfg_snap_len     (cfg_snap_len),
       .cfg_filter_en    (cfg_filter_en),
       .cfg_filter_mask  (cfg_filter_mask),
@@ -448,6 +450,7 @@ module isl_tsn_analyzer (
           .step_offset    (step_offset),
           .cfg_apply      (cfg_apply),
           .cfg_key        (cfg_key),
+          .cfg_tag        (cfg_tag),
           .cfg_latcomp    (cfg_latcomp[p*`ISL_LATCOMP_W+:`ISL_LATCOMP_W]),
           .cfg_snap_len   (cfg_snap_len[p*`ISL_LEN_W+:`ISL_LEN_W]),
           .cfg_filter_en  (cfg_filter_en[p]),

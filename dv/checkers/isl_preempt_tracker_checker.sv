@@ -19,7 +19,10 @@ module isl_preempt_tracker_checker #(
     input logic [      `ISL_PK_W-1:0] tw_kind,
     input logic [                2:0] tw_oct,
     input logic                       pt_valid,
-    input logic [      `ISL_PT_W-1:0] pt_data
+    input logic [      `ISL_PT_W-1:0] pt_data,
+    input logic                       start_valid,
+    input logic [     `ISL_RXE_W-1:0] start_entry,
+    input logic                       start_mode
 );
 
   localparam LAT = `ISL_PT_LAT;
@@ -128,6 +131,14 @@ module isl_preempt_tracker_checker #(
       !tw_kind[`ISL_PK_CONT_NO_OPEN] && !tw_kind[`ISL_PK_CONT_FRAME] &&
       !tw_kind[`ISL_PK_FRAG_COUNT] && !tw_kind[`ISL_PK_START_OPEN]);
 
+  // A stale START was classified by the receiver under an apply whose bank
+  // has since been refilled, so only the others must agree with their bank.
+  a_start_mode_of_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && !start_entry[`ISL_RXE_STALE] |->
+      start_entry[`ISL_RXS_PREEMPT] == start_mode)
+  else $error("START preemption bit differs from the preemption handling of its bank");
+
   a_oct_zero_without_kind :
   assert property (@(posedge clk) disable iff (!rst_n) tw_kind == '0 |-> tw_oct == 3'd0);
 
@@ -168,5 +179,8 @@ bind isl_preempt_tracker isl_preempt_tracker_checker #(
     .tw_kind   (tw_kind),
     .tw_oct    (tw_oct),
     .pt_valid  (pt_valid),
-    .pt_data   (pt_data)
+    .pt_data   (pt_data),
+    .start_valid(is_start),
+    .start_entry(in_entry_reg),
+    .start_mode (mode_active)
 );

@@ -40,6 +40,7 @@ module isl_regs_checker (
     input wire [   `ISL_PORTS*`ISL_PCFG_W-1:0] pcfg_data,
     input wire                                 cfg_apply,
     input wire [                `ISL_NS_W-1:0] cfg_key,
+    input wire [               `ISL_TAG_W-1:0] cfg_tag,
     input wire [    `ISL_PORTS*`ISL_LEN_W-1:0] cfg_snap_len,
     input wire [               `ISL_PORTS-1:0] cfg_filter_en,
     input wire [   `ISL_PORTS*`ISL_FILT_W-1:0] cfg_filter_mask,
@@ -225,6 +226,14 @@ module isl_regs_checker (
     a_apply_pulse :
     assert property (@(posedge clk) disable iff (!rst_n) cfg_apply |=> !cfg_apply);
 
+    // Every apply, the one after reset included, carries the next tag
+    a_tag_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cfg_apply |-> cfg_tag == $past(cfg_tag) + 2'd1);
+
+    a_tag_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) !cfg_apply |-> $stable(cfg_tag));
+
     a_cfg_stable :
     assert property (@(posedge clk) disable iff (!rst_n) !cfg_apply |=> cfg_apply || $stable(
         {cfg_key, cfg_snap_len, cfg_filter_en, cfg_filter_mask, pcfg_data}
@@ -303,6 +312,7 @@ bind isl_regs isl_regs_checker u_regs_checker (
     .pcfg_data      (pcfg_data),
     .cfg_apply      (cfg_apply),
     .cfg_key        (cfg_key),
+    .cfg_tag        (cfg_tag),
     .cfg_snap_len   (cfg_snap_len),
     .cfg_filter_en  (cfg_filter_en),
     .cfg_filter_mask(cfg_filter_mask),

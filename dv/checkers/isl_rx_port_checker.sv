@@ -19,7 +19,11 @@ module isl_rx_port_checker (
     input wire [`ISL_LEN_W-1:0] max_len,
     input wire                  wait_valid,
     input wire                  waited,
-    input wire                  cfg_valid
+    input wire                  cfg_valid,
+    input wire                  check_item,
+    input wire                  key_reached,
+    input wire                  restart,
+    input wire                  adopt
 );
 
   localparam [1:0] ITEM_HDR = 2'd0;
@@ -45,6 +49,11 @@ module isl_rx_port_checker (
   // Entry stream
   // -------------------------------------------------------------------------
   reg                   inside_reg;
+  reg  [`ISL_TAG_W-1:0] start_tag_reg;
+  always @(posedge clk) begin
+    if (write_start) start_tag_reg <= m_entry[`ISL_RXE_TAG];
+  end
+
   always @(posedge clk) begin
     if (!rst_n || !fifo_open) begin
       inside_reg <= 1'b0;
@@ -95,6 +104,11 @@ module isl_rx_port_checker (
   a_octet_count :
   assert property (@(posedge clk) disable iff (!rst_n) write_data |-> nbytes <= 4'd8)
   else $error("DATA with more than eight octets");
+
+  a_data_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_data |-> m_entry[`ISL_RXE_TAG] == start_tag_reg)
+  else $error("DATA entry with another apply tag than its START");
 
   a_last_length :
   assert property (@(posedge clk) disable iff (!rst_n) (write_data && last) |-> length >= {10'd0, nbytes})
@@ -154,6 +168,14 @@ module isl_rx_port_checker (
   assert property (@(posedge clk) disable iff (!rst_n) max_len >= 14'd64)
   else $error("maximum length below 64");
 
+  // Items reach the check stage in time order, and an adoption without an
+  // item waits until every item in flight lies past the key, so no item
+  // short of the key takes a word other than by the restart.
+  a_adopt_past_key :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_item && !key_reached && !restart |-> !adopt)
+  else $error("item short of the key of the word it adopted");
+
   a_item_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
         (hold_valid && (hold_type == ITEM_HDR || hold_type == ITEM_DATA)) |->
@@ -193,8 +215,12 @@ bind isl_rx_port isl_rx_port_checker u_checker (
     .hold_type (hold_type_reg),
     .state     (u_delineate.state_reg),
     .count     (u_delineate.count_reg),
-    .max_len   (active_max_len_reg),
+    .max_len   (packet_max_len_reg),
     .wait_valid(u_delineate.wait_valid_reg),
     .waited    (u_delineate.waited_reg),
-    .cfg_valid (cfg_valid)
+    .cfg_valid (cfg_valid),
+    .check_item (check_is_item),
+    .key_reached(key_reached),
+    .restart    (restart_reg),
+    .adopt      (adopt)
 );

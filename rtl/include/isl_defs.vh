@@ -77,9 +77,10 @@
 
 // -----------------------------------------------------------------------------
 // Receive entry, carried from isl_rx_port through the asynchronous FIFO
-//   [107:106] type, [105:42] payload, [41:0] control
+//   [109:108] apply tag, [107:106] type, [105:42] payload, [41:0] control
 // -----------------------------------------------------------------------------
-`define ISL_RXE_W            108
+`define ISL_RXE_W            110
+`define ISL_RXE_TAG          109:108
 `define ISL_RXE_TYPE         107:106
 `define ISL_RXE_PAYLOAD      105:42
 `define ISL_RXE_CTRL         41:0
@@ -87,6 +88,11 @@
 `define ISL_RXT_DATA         2'd0
 `define ISL_RXT_START        2'd1
 `define ISL_RXT_LINE         2'd2
+
+// Past the tag gate the tag field holds the bank and the stale flag
+`define ISL_RXE_BANK         108
+`define ISL_RXE_STALE        109
+`define ISL_TAG_W            2
 
 // START control fields (payload holds the first-octet time, ns)
 `define ISL_RXS_FRAC         15:0
@@ -119,13 +125,14 @@
 // Port configuration, carried to each receive domain
 // -----------------------------------------------------------------------------
 `define ISL_LATCOMP_W        32
-`define ISL_PCFG_W           240
+`define ISL_PCFG_W           242
 `define ISL_PCFG_ENABLE      0
 `define ISL_PCFG_PREEMPT     1
 `define ISL_PCFG_MAX_LEN     15:2
 `define ISL_PCFG_LATCOMP     47:16
 `define ISL_PCFG_CODES       175:48
 `define ISL_PCFG_KEY         239:176
+`define ISL_PCFG_TAG         241:240
 
 // -----------------------------------------------------------------------------
 // Servo crossing between isl_time_base and isl_port_time

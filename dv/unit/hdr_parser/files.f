@@ -1,5 +1,5 @@
 +incdir+rtl/include
-rtl/isl_cfg_adopt.v
+rtl/isl_cfg_bank.v
 rtl/isl_hdr_regs.v
 rtl/isl_hdr_front.v
 rtl/isl_hdr_key.v

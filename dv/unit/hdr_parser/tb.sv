@@ -21,7 +21,6 @@ module tb;
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
   logic                   cfg_apply = 1'b0;
-  logic [           63:0] cfg_key = '0;
   logic                   rb_valid = 1'b0;
   logic                   rb_write = 1'b0;
   logic [           19:0] rb_addr = '0;
@@ -52,7 +51,6 @@ module tb;
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg_apply   (cfg_apply),
-      .cfg_key     (cfg_key),
       .rb_valid    (rb_valid),
       .rb_write    (rb_write),
       .rb_addr     (rb_addr),
@@ -396,6 +394,11 @@ module tb;
   int     pending_cfg;
   longint pending_key;
   logic   pending;
+  // Bank of the apply in force, as the receiver and the tag gate name it:
+  // every apply fills the other bank
+  int     apply_count;
+  logic   pending_bank;
+  logic   active_bank;
 
   task automatic model_reset();
     exp_pw.delete();
@@ -422,6 +425,9 @@ module tb;
     pending = 1;
     pending_key = 0;
     pending_cfg = 0;
+    apply_count = 0;
+    pending_bank = 0;
+    active_bank = 0;
   endtask
 
   // Frames parsed as IP under EtherTypes other than the standard ones, and
@@ -433,6 +439,8 @@ module tb;
     pending = 1;
     pending_key = key;
     pending_cfg = index;
+    apply_count++;
+    pending_bank = apply_count[0];
   endfunction
 
   // The class is settled by a released first tag, or by octets 12 and 13
@@ -460,6 +468,7 @@ module tb;
     dec_t r;
     if (pending && ns >= pending_key) begin
       active_cfg = pending_cfg;
+      active_bank = pending_bank;
       pending = 0;
     end
     cur_cfg = active_cfg;
@@ -755,14 +764,13 @@ module tb;
 
   task automatic drive_apply();
     cfg_apply = 1'b1;
-    cfg_key = 64'(apply_key);
     model_apply(apply_index, apply_key);
     apply_cycle = -1;
   endtask
 
   task automatic drive_entry(logic [1:0] kind, logic [63:0] payload, logic [41:0] ctrl);
     s_rx_valid = 1'b1;
-    s_rx_entry = {kind, payload, ctrl};
+    s_rx_entry = {1'b0, active_bank, kind, payload, ctrl};
   endtask
 
   task automatic idle(int n);
@@ -790,6 +798,7 @@ module tb;
     end else begin
       model_start(kind, frag_break, now_ns, cyc);
     end
+    s_rx_entry[`ISL_RXE_BANK] = active_bank;
     now_ns += 10;
     for (int k = 0; k < entries; k++) begin
       logic [63:0] payload = '0;
@@ -951,7 +960,6 @@ module tb;
       release_reset();
       idle(3);
       cfg_apply = 1'b1;
-      cfg_key = 64'd0;
       if (d == 1) tick();
       reg_access(1'b1, BASE + 20'h000, pattern, rd);
       reg_access(1'b0, BASE + 20'h000, 32'd0, rd);
@@ -972,7 +980,6 @@ module tb;
   task automatic apply_at(int index, longint key);
     tick();
     cfg_apply = 1'b1;
-    cfg_key = 64'(key);
     model_apply(index, key);
     tick();
   endtask

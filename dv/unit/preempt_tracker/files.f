@@ -1,5 +1,5 @@
 +incdir+rtl/include
-rtl/isl_cfg_adopt.v
+rtl/isl_cfg_bank.v
 rtl/isl_pt_context.v
 rtl/isl_pt_regs.v
 rtl/isl_preempt_tracker.v

@@ -64,7 +64,6 @@ module tb;
   reg                   rst_n = 0;
   reg                   cfg_preempt = 0;
   reg                   cfg_apply = 0;
-  reg  [          63:0] cfg_key = '0;
   reg                   rb_valid = 0;
   reg                   rb_write = 0;
   reg  [          19:0] rb_addr = '0;
@@ -100,7 +99,6 @@ module tb;
       .rst_n      (rst_n),
       .cfg_preempt(cfg_preempt),
       .cfg_apply  (cfg_apply),
-      .cfg_key    (cfg_key),
       .rb_valid   (rb_valid),
       .rb_write   (rb_write),
       .rb_addr    (rb_addr),
@@ -129,7 +127,6 @@ module tb;
       .rst_n      (rst_n),
       .cfg_preempt(cfg_preempt),
       .cfg_apply  (cfg_apply),
-      .cfg_key    (cfg_key),
       .rb_valid   (rb_valid),
       .rb_write   (rb_write),
       .rb_addr    (rb_addr),
@@ -296,6 +293,10 @@ module tb;
   int m_apl_frag, m_apl_final;
   bit          m_pending;
   logic [63:0] m_key;
+  // Applies so far, and the bank of the apply in force, as the receiver and
+  // the tag gate name it: every apply fills the other bank
+  int          m_apl_count;
+  bit          m_act_bank;
   bit          m_act_mode;
   int m_act_frag, m_act_final;
   int m_shadow_frag, m_shadow_final;
@@ -335,6 +336,8 @@ module tb;
     m_apl_final = 64;
     m_pending = 1;
     m_key = '0;
+    m_apl_count = 0;
+    m_act_bank = 0;
     m_act_mode = 0;
     m_act_frag = 64;
     m_act_final = 64;
@@ -358,11 +361,14 @@ module tb;
     m_apl_final = m_shadow_final;
     m_pending = 1;
     m_key = key;
+    m_apl_count++;
   endfunction
 
-  // Adoption at a START, 1.2
+  // Apply of a START, decided by the receiver as 1.2 states, and carried as a
+  // bank in the entries of its mPacket
   function automatic void model_adopt(logic [63:0] ns);
     if (m_pending && ns >= m_key) begin
+      m_act_bank  = m_apl_count[0];
       m_act_mode  = m_apl_mode;
       m_act_frag  = m_apl_frag;
       m_act_final = m_apl_final;
@@ -517,7 +523,6 @@ module tb;
     cfg_apply = 0;
     if (apply_armed) begin
       cfg_apply   = 1;
-      cfg_key     = apply_key;
       cfg_preempt = apply_mode;
       model_apply(apply_mode, apply_key);
       apply_armed = 0;
@@ -545,6 +550,7 @@ module tb;
     ctrl[`ISL_RXS_CODE_ERR] = code_err;
     ctrl[`ISL_RXS_UNLOCKED] = $urandom_range(0, 1);
     e[`ISL_RXE_TYPE] = `ISL_RXT_START;
+    e[`ISL_RXE_BANK] = m_act_bank;
     e[`ISL_RXE_PAYLOAD] = t[79:16];
     e[`ISL_RXE_CTRL] = ctrl;
     return e;
@@ -563,6 +569,7 @@ module tb;
       ctrl[`ISL_RXD_LEN] = 14'(len);
     end
     e[`ISL_RXE_TYPE] = `ISL_RXT_DATA;
+    e[`ISL_RXE_BANK] = m_act_bank;
     for (int j = 0; j < 8; j++) e[42+8*j+:8] = (j < nbytes) ? octets[8*j+:8] : 8'h00;
     e[`ISL_RXE_CTRL] = ctrl;
     return e;

@@ -8,7 +8,7 @@ rtl/isl_record_delay.v
 rtl/isl_record_join.v
 rtl/isl_record_close.v
 rtl/isl_record_builder.v
-rtl/isl_cfg_adopt.v
+rtl/isl_cfg_bank.v
 rtl/isl_hdr_regs.v
 rtl/isl_hdr_front.v
 rtl/isl_hdr_key.v

@@ -36,7 +36,6 @@ module tb;
   logic [    63:0] now_ns = 64'd1000;
   reg   [    31:0] cfg_latcomp = '0;
   reg              cfg_apply = 0;
-  reg   [    63:0] cfg_key = '0;
   reg   [    13:0] cfg_snap_len = 14'd128;
   reg              cfg_filter_en = 0;
   reg   [     7:0] cfg_filter_mask = '0;
@@ -49,7 +48,7 @@ module tb;
   reg   [    95:0] pt_data = '0;
   reg              s_rx_valid = 0;
   wire             s_rx_ready;
-  reg   [   107:0] s_rx_entry = '0;
+  reg   [`ISL_RXE_W-1:0] s_rx_entry = '0;
   reg              s_rx_src_reset = 0;
   wire             m_desc_valid;
   reg              m_desc_ready = 1;
@@ -83,7 +82,6 @@ module tb;
       .core_time      (core_time),
       .cfg_latcomp    (cfg_latcomp),
       .cfg_apply      (cfg_apply),
-      .cfg_key        (cfg_key),
       .cfg_snap_len   (cfg_snap_len),
       .cfg_filter_en  (cfg_filter_en),
       .cfg_filter_mask(cfg_filter_mask),
@@ -147,21 +145,16 @@ module tb;
   // The model follows the record rules cycle by cycle at the unit's ports:
   // an entry accepted in cycle c has its time checked in cycle c+1 and is
   // handled in cycle c+ISL_ANL_LAT, when the parser result of an END is due.
-  // A release or an apply in cycle c is seen from cycle c+1. A START decides
-  // at its take whether it adopts the applied values, with the time it carries
-  // and every apply pulsed up to its take cycle, and a closed record joins the
-  // descriptor queue at the end of the cycle after it closed.
+  // A release or an apply in cycle c is seen from cycle c+1. Every apply
+  // fills the bank that the one before it did not, and a START takes the
+  // values of the bank its entry names when it is handled. A closed record
+  // joins the descriptor queue at the end of the cycle after it closed.
   localparam DELAY = `ISL_ANL_LAT - 1;
 
   typedef struct {
     bit           valid;
-    logic [107:0] entry;
+    logic [`ISL_RXE_W-1:0] entry;
     bit           src_reset;
-    bit           adopt;
-    int           snap;
-    int           filt_en;
-    logic [7:0]   filt_mask;
-    logic [15:0]  filt_cmp;
     logic [151:0] ph;
     logic [71:0]  pg;
     logic [95:0]  pt;
@@ -178,7 +171,7 @@ module tb;
   int              left_codes_top = 0;
   record_t         exp_q           [$];
   bit              md_in_valid;
-  logic    [107:0] md_in_entry;
+  logic    [`ISL_RXE_W-1:0] md_in_entry;
   bit              md_in_src_reset;
   bit md_open, md_keep;
   int md_start, md_head, md_tail;
@@ -201,11 +194,11 @@ module tb;
   int md_snap, md_filt_en;
   logic [ 7:0] md_filt_mask;
   logic [15:0] md_filt_cmp;
-  logic [15:0] md_new_filt_cmp;
-  bit          md_cfg_pending;
-  logic [63:0] md_cfg_key;
-  int md_new_snap, md_new_filt_en;
-  logic [7:0] md_new_filt_mask;
+  bit          md_last_bank;
+  int          md_bank_snap     [2];
+  int          md_bank_filt_en  [2];
+  logic [ 7:0] md_bank_filt_mask[2];
+  logic [15:0] md_bank_filt_cmp [2];
   bit         md_mk_pending;
   logic [31:0] md_mk_records, md_mk_octets, md_mk_first_seq;
   logic    [63:0] md_mk_first_ns;
@@ -248,16 +241,15 @@ module tb;
     md_seq_count     = 0;
     md_last_time     = 0;
     md_idle          = 0;
-    md_cfg_pending   = 1;
-    md_cfg_key       = 0;
-    md_new_snap      = cfg_snap_len;
+    md_last_bank     = 0;
+    md_bank_snap[0]  = cfg_snap_len;
+    md_bank_filt_en[0] = cfg_filter_en;
+    md_bank_filt_mask[0] = cfg_filter_mask;
+    md_bank_filt_cmp[0] = cfg_filter_cmp;
     md_snap          = cfg_snap_len;
     md_filt_en       = cfg_filter_en;
     md_filt_mask     = cfg_filter_mask;
-    md_new_filt_en   = cfg_filter_en;
-    md_new_filt_mask = cfg_filter_mask;
     md_filt_cmp      = cfg_filter_cmp;
-    md_new_filt_cmp  = cfg_filter_cmp;
     md_mk_pending    = 0;
     md_mk_settle     = 0;
     md_p2_valid      = 0;
@@ -330,7 +322,7 @@ module tb;
   // unlocked.
   function automatic slot_t model_front();
     slot_t       sl;
-    logic [ 1:0] kind_type = md_in_entry[107:106];
+    logic [ 1:0] kind_type = md_in_entry[`ISL_RXE_TYPE];
     logic [63:0] payload = md_in_entry[105:42];
     logic [15:0] frac = md_in_entry[15:0];
     bit          item;
@@ -342,15 +334,6 @@ module tb;
     sl.valid     = md_in_valid;
     sl.entry     = md_in_entry;
     sl.src_reset = md_in_src_reset;
-    sl.adopt     = 0;
-    if (md_in_valid && kind_type == `ISL_RXT_START && md_cfg_pending && payload >= md_cfg_key) begin
-      sl.adopt       = 1;
-      sl.snap        = md_new_snap;
-      sl.filt_en     = md_new_filt_en;
-      sl.filt_mask   = md_new_filt_mask;
-      sl.filt_cmp    = md_new_filt_cmp;
-      md_cfg_pending = 0;
-    end
     sl.ph        = md_in_ph;
     sl.pg        = md_in_pg;
     sl.pt        = md_in_pt;
@@ -426,7 +409,7 @@ module tb;
     p2_rec      = null;
     settle_now  = md_mk_settle;
     if (md_mk_settle > 0) md_mk_settle--;
-    kind_type = md_bk.entry[107:106];
+    kind_type = md_bk.entry[`ISL_RXE_TYPE];
     payload = md_bk.entry[105:42];
     ctrl = md_bk.entry[41:0];
     is_start = md_bk.valid && kind_type == `ISL_RXT_START;
@@ -442,12 +425,10 @@ module tb;
     runt = ctrl[9];
 
     if (is_start) begin
-      if (md_bk.adopt) begin
-        md_snap      = md_bk.snap;
-        md_filt_en   = md_bk.filt_en;
-        md_filt_mask = md_bk.filt_mask;
-        md_filt_cmp  = md_bk.filt_cmp;
-      end
+      md_snap      = md_bank_snap[md_bk.entry[`ISL_RXE_BANK]];
+      md_filt_en   = md_bank_filt_en[md_bk.entry[`ISL_RXE_BANK]];
+      md_filt_mask = md_bank_filt_mask[md_bk.entry[`ISL_RXE_BANK]];
+      md_filt_cmp  = md_bank_filt_cmp[md_bk.entry[`ISL_RXE_BANK]];
       md_rec_seq   = md_seq_count;
       md_seq_count = md_seq_count + 1;
       md_rec_time  = {payload, ctrl[15:0]};
@@ -704,12 +685,11 @@ module tb;
 
       if (s_rel_valid) md_tail = (md_tail + s_rel_len) & 8191;
       if (cfg_apply) begin
-        md_cfg_pending   = 1;
-        md_cfg_key       = cfg_key;
-        md_new_snap      = cfg_snap_len;
-        md_new_filt_en   = cfg_filter_en;
-        md_new_filt_mask = cfg_filter_mask;
-        md_new_filt_cmp  = cfg_filter_cmp;
+        md_last_bank = !md_last_bank;
+        md_bank_snap[md_last_bank] = cfg_snap_len;
+        md_bank_filt_en[md_last_bank] = cfg_filter_en;
+        md_bank_filt_mask[md_last_bank] = cfg_filter_mask;
+        md_bank_filt_cmp[md_last_bank] = cfg_filter_cmp;
       end
       md_in_valid     = s_rx_valid && s_rx_ready;
       md_in_entry     = s_rx_entry;
@@ -719,7 +699,7 @@ module tb;
       md_in_pt        = '0;
 
       // Results of an END, driven at their latencies after the cycle it was taken in
-      if (md_in_valid && md_in_entry[107:106] == `ISL_RXT_DATA && md_in_entry[4]) begin
+      if (md_in_valid && md_in_entry[`ISL_RXE_TYPE] == `ISL_RXT_DATA && md_in_entry[4]) begin
         md_in_ph = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
         md_in_pg = {$urandom(), $urandom(), $urandom()};
         // Spread LEFT over every exponent, with the saturating and never values
@@ -845,9 +825,29 @@ module tb;
   int mpackets_sent = 0;
   int lines_sent = 0;
 
+  // The testbench stands in for the receiver and the tag gate: a START or
+  // line event takes a pending apply once its time reaches the key, an idle
+  // port takes it when the next apply comes after its key, and every entry
+  // names the bank of the apply in force.
+  bit          drv_bank = 0;
+  bit          drv_pending = 0;
+  bit          drv_pending_bank = 0;
+  logic [63:0] drv_key;
+
+  function automatic void drv_apply(input logic [63:0] key);
+    if (drv_pending && now_ns >= drv_key) drv_bank = drv_pending_bank;
+    drv_pending      = 1;
+    drv_pending_bank = !drv_pending_bank;
+    drv_key          = key;
+  endfunction
+
   task automatic send(input logic [107:0] entry);
+    if (entry[107:106] != `ISL_RXT_DATA && drv_pending && entry[105:42] >= drv_key) begin
+      drv_bank    = drv_pending_bank;
+      drv_pending = 0;
+    end
     s_rx_valid = 1;
-    s_rx_entry = entry;
+    s_rx_entry = {1'b0, drv_bank, entry};
     @(posedge clk) #0.1;
     s_rx_valid = 0;
     s_rx_entry = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -974,7 +974,7 @@ module tb;
     cfg_filter_en   = filter_en;
     cfg_filter_mask = mask;
     cfg_filter_cmp  = cmp;
-    cfg_key         = now_ns + key_ahead;
+    drv_apply(now_ns + key_ahead);
     cfg_apply       = 1;
     @(posedge clk) #0.1;
     cfg_apply = 0;
@@ -1018,8 +1018,8 @@ module tb;
   // The header parser takes the same entries and its result reaches the
   // builder. An apply at once changes comparator 5 and sets the filter on it,
   // and is pulsed in a chosen entry cycle of a stream of back-to-back frames.
-  // Both units must adopt it at the same START: the first one taken in the
-  // apply cycle or later whose time is at or above the key.
+  // Both units must take it from the same START, the first one whose time is
+  // at or above the key, which the testbench marks with the new bank.
   localparam logic [31:0] CMP_OLD = 32'hA1B2_C3D4;
   localparam logic [31:0] CMP_NEW = 32'h5E6F_7081;
 
@@ -1044,7 +1044,6 @@ module tb;
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg_apply   (cfg_apply),
-      .cfg_key     (cfg_key),
       .rb_valid    (prs_rb_valid),
       .rb_write    (prs_rb_write),
       .rb_addr     (prs_rb_addr),
@@ -1118,7 +1117,7 @@ module tb;
         cfg_filter_en   = 1;
         cfg_filter_mask = '0;
         cfg_filter_cmp  = 16'h0020;
-        cfg_key         = key;
+        drv_apply(key);
         cfg_apply       = 1;
         cross_pending   = 1;
         cross_key       = key;
@@ -1181,7 +1180,7 @@ module tb;
       parser_write(10'h158, CMP_OLD);
       cfg_filter_en  = 0;
       cfg_filter_cmp = '0;
-      cfg_key        = now_ns;
+      drv_apply(now_ns);
       cfg_apply      = 1;
       cross_pending  = 1;
       cross_key      = now_ns;

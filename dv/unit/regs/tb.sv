@@ -144,6 +144,7 @@ module tb;
     wire  [      P*`ISL_PCFG_W-1:0] pcfg_data;
     wire                            cfg_apply;
     wire  [                   63:0] cfg_key;
+    wire  [                    1:0] cfg_tag;
     wire  [       P*`ISL_LEN_W-1:0] cfg_snap_len;
     wire  [                  P-1:0] cfg_filter_en;
     wire  [      P*`ISL_FILT_W-1:0] cfg_filter_mask;
@@ -212,6 +213,7 @@ module tb;
         .pcfg_data        (pcfg_data),
         .cfg_apply        (cfg_apply),
         .cfg_key          (cfg_key),
+        .cfg_tag          (cfg_tag),
         .cfg_snap_len     (cfg_snap_len),
         .cfg_filter_en    (cfg_filter_en),
         .cfg_filter_mask  (cfg_filter_mask),
@@ -386,6 +388,7 @@ module tb;
     bit             m_pending;
     bit             m_settling;
     bit     [ 63:0] m_deadline;
+    bit     [  1:0] m_tag;
     bit     [ 31:0] m_lag_hold              [   P];
     longint         m_deadline_cycle;
     bit             m_refused;
@@ -424,6 +427,7 @@ module tb;
         m_settling       = 1'b0;
         m_deadline       = '0;
         m_deadline_cycle = -1;
+        m_tag            = 2'd0;
         m_refused        = 1'b0;
         m_expect_sched   = 1'b0;
     endfunction
@@ -628,6 +632,8 @@ module tb;
 
             // Apply pulse, expected one cycle after an activation
             if (cfg_apply) begin
+                m_tag++;
+                check(cfg_tag == m_tag, $sformatf("cfg_tag %0d, expected %0d", cfg_tag, m_tag));
                 if (since_release <= 2) begin
                     initial_pulses++;
                     check(cfg_key == 64'h0, "initial apply key not 0");
@@ -763,6 +769,7 @@ module tb;
                 word[`ISL_PCFG_CODES] == {m_applied[p][8], m_applied[p][7], m_applied[p][6], m_applied[p][5]},
                 $sformatf("port %0d codes", p));
             check(word[`ISL_PCFG_KEY] == m_key, $sformatf("port %0d pcfg key", p));
+            check(word[`ISL_PCFG_TAG] == m_tag, $sformatf("port %0d pcfg tag", p));
             check(lag_ok(p, cfg_latcomp[p*32+:32]), $sformatf("port %0d cfg_latcomp", p));
             check(cfg_snap_len[p*`ISL_LEN_W+:`ISL_LEN_W] == m_applied[p][3][13:0], $sformatf(
                   "port %0d snap", p));

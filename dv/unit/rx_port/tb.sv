@@ -10,6 +10,9 @@ module tb;
 
   localparam MIN_CHECKS = 20000;
   localparam MIN_PACKETS = 1500;
+  // Words after its arrival and after its key by which an idle port has
+  // adopted a pending word
+  localparam FLOOR_WORDS = 6;
   localparam WATCHDOG_CYCLES = 400000;
   localparam DRAIN_WORDS = 16;
   localparam [15:0] TIME_INC = 16'd0;
@@ -109,12 +112,14 @@ module tb;
   sym_t         syms              [$];
   // Per-word schedule, indexed by word of the segment
   bit           sched_cfg         [int];
-  bit   [239:0] sched_cfg_word    [int];
+  bit   [`ISL_PCFG_W-1:0] sched_cfg_word    [int];
   bit           sched_closed      [int];
   bit           sched_unlocked    [int];
   bit           cfg_applied       [int];
+  bit           close_applied     [int];
 
   bit   [127:0] codes = CODES_STD;
+  int           cfg_count = 1;
   int           packets_sent = 0;
 
   function automatic void put(bit c, bit [7:0] d);
@@ -214,20 +219,22 @@ module tb;
     end
   endfunction
 
-  function automatic bit [239:0] make_cfg(bit enable, bit preempt, int max_len, bit [31:0] latcomp,
+  function automatic bit [`ISL_PCFG_W-1:0] make_cfg(bit enable, bit preempt, int max_len, bit [31:0] latcomp,
                                           bit [127:0] table_codes, bit [63:0] key);
-    bit [239:0] w = 0;
+    bit [`ISL_PCFG_W-1:0] w = 0;
     w[`ISL_PCFG_ENABLE]  = enable;
     w[`ISL_PCFG_PREEMPT] = preempt;
     w[`ISL_PCFG_MAX_LEN] = max_len[13:0];
     w[`ISL_PCFG_LATCOMP] = latcomp;
     w[`ISL_PCFG_CODES]   = table_codes;
     w[`ISL_PCFG_KEY]     = key;
+    w[`ISL_PCFG_TAG]     = 2'(cfg_count);
+    cfg_count++;
     return w;
   endfunction
 
   // Configuration pulse in a quiet stretch of idles
-  function automatic void config_word(bit [239:0] w);
+  function automatic void config_word(bit [`ISL_PCFG_W-1:0] w);
     to_word();
     idles(8 * 8);
     sched_cfg[word_now()] = 1'b1;
@@ -252,10 +259,11 @@ module tb;
   bit [         127:0] m_codes;
   bit                  m_pending_valid;
   bit                  m_restart;
-  bit [         239:0] m_pending;
+  bit [`ISL_PCFG_W-1:0] m_pending;
   int                  m_pending_tag;
-  // Pulse word of the word adopted at each start, -1 for none
-  int                  adopted_word;
+  bit [           1:0] m_tag;
+  // Pulse word of the word in force at each start, -1 for the reset word
+  int                  m_in_force;
   int                  adopted_at_start       [int];
   bit                  m_frame_open;
   bit [           1:0] m_frame_number;
@@ -297,6 +305,8 @@ module tb;
     m_codes         = CODES_STD;
     m_pending_valid = 1'b0;
     m_restart       = 1'b1;
+    m_tag           = 2'd0;
+    m_in_force      = -1;
     m_frame_open    = 1'b0;
     m_run_valid     = 1'b0;
   endfunction
@@ -313,8 +323,9 @@ module tb;
   int exp_word[$];
   int segment_first_cycle;
 
-  function automatic void push_entry(bit [1:0] kind, bit [63:0] payload_bits, bit [41:0] ctrl);
-    exp_q.push_back({kind, payload_bits, ctrl[`ISL_RXE_W-67:0]});
+  function automatic void push_entry(bit [1:0] tag, bit [1:0] kind, bit [63:0] payload_bits,
+                                    bit [41:0] ctrl);
+    exp_q.push_back({tag, kind, payload_bits, ctrl});
     exp_group.push_back(group_count);
     exp_word.push_back(entry_word);
     entry_word = -1;
@@ -379,13 +390,73 @@ module tb;
     bit [127:0] table_codes;
     int         max_len;
     bit         may_cut;
+    bit [1:0]   tag;
   } packet_t;
 
   packet_t cur;
   bit [7:0] cur_data[$];
   bit cur_ctrl[$];
 
-  // Adopt the pending word at a start, then fix the timestamp
+  // Adoption of the pending word
+  function automatic void model_adopt();
+    m_restart = 1'b0;
+    m_enable  = m_pending[`ISL_PCFG_ENABLE];
+    m_preempt = m_pending[`ISL_PCFG_PREEMPT];
+    m_max_len = m_pending[`ISL_PCFG_MAX_LEN];
+    if (m_max_len < 64) m_max_len = 64;
+    m_latcomp       = m_pending[`ISL_PCFG_LATCOMP];
+    m_codes         = m_pending[`ISL_PCFG_CODES];
+    m_tag           = m_pending[`ISL_PCFG_TAG];
+    m_in_force      = m_pending_tag;
+    m_pending_valid = 1'b0;
+  endfunction
+
+  // A core reset closes the FIFO, and the port returns to its reset word
+  function automatic void model_close();
+    m_enable        = 1'b0;
+    m_preempt       = 1'b0;
+    m_max_len       = 9216;
+    m_latcomp       = 0;
+    m_codes         = CODES_STD;
+    m_tag           = 2'd0;
+    m_in_force      = -1;
+    m_pending_valid = 1'b0;
+  endfunction
+
+  // A word becomes pending, and after a reset the first one is in force at once
+  function automatic void model_receive(int r);
+    m_pending_valid = 1'b1;
+    m_pending       = sched_cfg_word[r];
+    m_pending_tag   = r;
+    cfg_applied[r]  = 1'b1;
+    if (m_restart) model_adopt();
+  endfunction
+
+  // An idle port adopts a pending word once its own time passed the key. The
+  // model takes it FLOOR_WORDS after the arrival and after the key, which the
+  // receiver has surely done by then, and the tests keep away from that edge.
+  // The key must also hold at word w, which leaves out a key that the 2^64 ns
+  // wrap passes within a few words.
+  function automatic void model_floor(int w, int first_cycle);
+    bit [79:0] then;
+    bit [79:0] now;
+    if (!m_pending_valid || w < m_pending_tag + FLOOR_WORDS) return;
+    then = time_of(first_cycle + w + 1 - FLOOR_WORDS) - {48'd0, m_pending[`ISL_PCFG_LATCOMP]};
+    now  = time_of(first_cycle + w + 1) - {48'd0, m_pending[`ISL_PCFG_LATCOMP]};
+    if (then[79:16] >= m_pending[`ISL_PCFG_KEY] && now[79:16] >= m_pending[`ISL_PCFG_KEY])
+      model_adopt();
+  endfunction
+
+  // A line event or a start takes the pending word if its own time under
+  // that word reaches the key
+  function automatic void model_decide(bit [79:0] base);
+    bit [79:0] stamp;
+    if (!m_pending_valid) return;
+    stamp = base - {48'd0, m_pending[`ISL_PCFG_LATCOMP]};
+    if (stamp[79:16] >= m_pending[`ISL_PCFG_KEY]) model_adopt();
+  endfunction
+
+  // Decide the word of a start, then fix the timestamp
   // A start delivered late (5.2) is judged and handed over one cycle later.
   function automatic void model_start(int w, int lane, bit [79:0] word_time, bit unlocked,
                                       bit may_cut, int delay = 0);
@@ -403,37 +474,27 @@ module tb;
     // A word pulsed up to three cycles after the /S/ word is the one judged. A
     // word pulsed four cycles after it comes too late, so the mPacket adopts the
     // word it replaced and the new word stays pending.
+    // A FIFO close up to three cycles after the /S/ word also reaches the start
     for (int r = w + 1; r <= w + 3; r++) begin
+      if (sched_closed.exists(r) && !sched_closed.exists(r - 1) && !close_applied.exists(r)) begin
+        model_close();
+        close_applied[r] = 1'b1;
+      end
       if (sched_cfg.exists(r) && !cfg_applied.exists(r)) begin
-        m_pending_valid = 1'b1;
-        m_pending = sched_cfg_word[r];
-        m_pending_tag = r;
-        cfg_applied[r] = 1'b1;
+        model_floor(r, segment_first_cycle);
+        model_receive(r);
       end
     end
-    adopted_word = -1;
-    if (m_pending_valid) begin
-      bit [79:0] stamp = base - {48'd0, m_pending[`ISL_PCFG_LATCOMP]};
-      // The first word after a reset is adopted whatever its key
-      if (m_restart || stamp[79:16] >= m_pending[`ISL_PCFG_KEY]) begin
-        m_restart = 1'b0;
-        m_enable  = m_pending[`ISL_PCFG_ENABLE];
-        m_preempt = m_pending[`ISL_PCFG_PREEMPT];
-        m_max_len = m_pending[`ISL_PCFG_MAX_LEN];
-        if (m_max_len < 64) m_max_len = 64;
-        m_latcomp       = m_pending[`ISL_PCFG_LATCOMP];
-        m_codes         = m_pending[`ISL_PCFG_CODES];
-        m_pending_valid = 1'b0;
-        adopted_word    = m_pending_tag;
-        if (!m_preempt) m_frame_open = 1'b0;
-      end
-    end
+    model_decide(base);
+    // A start under a word without preemption closes the open frame
+    if (!m_preempt) m_frame_open = 1'b0;
     cur.stamp       = base - {48'd0, m_latcomp};
+    cur.tag         = m_tag;
     cur.enable      = m_enable;
     cur.preempt     = m_preempt;
     cur.table_codes = m_codes;
     cur.max_len     = m_max_len;
-    adopted_at_start[w] = adopted_word;
+    adopted_at_start[w] = m_in_force;
     stat_starts++;
     stat_lane[lane]++;
   endfunction
@@ -488,7 +549,7 @@ module tb;
     ctrl[`ISL_RXS_CODE_ERR]   = cur.header_code;
     if (cur.header_code) stat_header_code++;
     entry_word                = cur.word;
-    push_entry(`ISL_RXT_START, cur.stamp[79:16], ctrl);
+    push_entry(cur.tag, `ISL_RXT_START, cur.stamp[79:16], ctrl);
 
     // DATA, eight octets each
     for (int base = 0; base < n || (base == 0 && complete); base += 8) begin
@@ -516,7 +577,7 @@ module tb;
         ctrl[`ISL_RXD_LEN]      = n[13:0];
       end
       if (last) entry_word = end_word;
-      push_entry(`ISL_RXT_DATA, octets, ctrl);
+      push_entry(cur.tag, `ISL_RXT_DATA, octets, ctrl);
     end
     close_group(cur.may_cut || may_cut || !complete);
 
@@ -571,6 +632,7 @@ module tb;
     m_run_data  = data;
     stat_lines++;
     stat_line_kind[kind]++;
+    model_decide(word_time + offset_of(lane));
     if (!m_enable) return;
     stamp = word_time + offset_of(lane) - {48'd0, m_latcomp};
     ctrl = 0;
@@ -578,7 +640,7 @@ module tb;
     ctrl[`ISL_RXL_KIND]    = kind;
     ctrl[`ISL_RXL_OS_DATA] = data;
     entry_word = w;
-    push_entry(`ISL_RXT_LINE, stamp[79:16], ctrl);
+    push_entry(m_tag, `ISL_RXT_LINE, stamp[79:16], ctrl);
     close_group(may_cut);
   endfunction
 
@@ -596,7 +658,7 @@ module tb;
     ctrl[`ISL_RXL_KIND]    = `ISL_LINE_ERROR;
     ctrl[`ISL_RXL_OS_DATA] = count;
     entry_word = w;
-    push_entry(`ISL_RXT_LINE, stamp[79:16], ctrl);
+    push_entry(m_tag, `ISL_RXT_LINE, stamp[79:16], ctrl);
     close_group(may_cut);
   endfunction
 
@@ -642,11 +704,10 @@ module tb;
         c[i] = syms[8*w+i].c;
         if (c[i] && d[i] == `ISL_CC_START) has_start = 1'b1;
       end
-      if (sched_cfg.exists(w) && !cfg_applied.exists(w)) begin
-        m_pending_valid = 1'b1;
-        m_pending = sched_cfg_word[w];
-        m_pending_tag = w;
-      end
+      model_floor(w, first_cycle);
+      if (sched_closed.exists(w) && !sched_closed.exists(w - 1) && !close_applied.exists(w))
+        model_close();
+      if (sched_cfg.exists(w) && !cfg_applied.exists(w)) model_receive(w);
       if (owed != 0 && w == busy_until + 1) begin
         model_owed(w, owed_time, owed_lane, owed, cut_near);
         owed       = 0;
@@ -798,12 +859,13 @@ module tb;
     sched_closed.delete();
     sched_unlocked.delete();
     cfg_applied.delete();
+    close_applied.delete();
     segments++;
   endtask
 
   function automatic string show(bit [`ISL_RXE_W-1:0] e);
-    return $sformatf("type %0d payload %016h ctrl %011h", e[`ISL_RXE_TYPE], e[`ISL_RXE_PAYLOAD],
-                     e[`ISL_RXE_CTRL]);
+    return $sformatf("tag %0d type %0d payload %016h ctrl %011h", e[`ISL_RXE_TAG], e[`ISL_RXE_TYPE],
+                     e[`ISL_RXE_PAYLOAD], e[`ISL_RXE_CTRL]);
   endfunction
 
   // Groups that met a closed FIFO or a reset may be cut to any prefix.
@@ -886,7 +948,7 @@ module tb;
   // -------------------------------------------------------------------------
   // Directed cases
   // -------------------------------------------------------------------------
-  bit [239:0] cfg_base;
+  bit [`ISL_PCFG_W-1:0] cfg_base;
 
   task automatic test_start_lanes();
     for (int lane = 0; lane < 8; lane++) begin
@@ -1397,6 +1459,63 @@ module tb;
     time_shift = 0;
   endtask
 
+  // Words taken by an idle port at their keys. Line events alone follow the
+  // first key, and a word whose key passed on an idle port must be in force
+  // before a newer word with a far key replaces it.
+  function automatic void fault_words(int runs);
+    bit [7:0] d[8];
+    bit c[8];
+    for (int run = 0; run < runs; run++) begin
+      for (int i = 0; i < 8; i++) begin
+        d[i] = `ISL_CC_IDLE;
+        c[i] = 1'b1;
+      end
+      if (run % 3 == 2) begin
+        d[run%8] = `ISL_CC_ERROR;
+      end else begin
+        d[0] = `ISL_CC_SEQ;
+        c[1] = 1'b0;
+        c[2] = 1'b0;
+        c[3] = 1'b0;
+        d[1] = 8'h00;
+        d[2] = 8'h00;
+        d[3] = 8'(1 + run % 3);
+      end
+      repeat (1 + run % 2) begin
+        to_word();
+        for (int i = 0; i < 8; i++) put(c[i], d[i]);
+      end
+      idles(8 * 4);
+    end
+  endfunction
+
+  task automatic test_floor();
+    bit [79:0] key_time;
+    int key_word;
+    config_word(make_cfg(0, 0, 9216, 0, codes, 0));
+    to_word();
+    key_word = word_now() + 120;
+    key_time = time_of(cycle + key_word);
+    config_word(make_cfg(1, 0, 9216, 32'h0010_0000, codes, key_time[79:16]));
+    fault_words(2);
+    while (word_now() < key_word + 30) idles(8);
+    fault_words(10);
+    to_word();
+    key_word = word_now() + 80;
+    key_time = time_of(cycle + key_word);
+    config_word(make_cfg(1, 0, 9216, 32'h0003_0000, codes, key_time[79:16]));
+    while (word_now() < key_word + 30) idles(8);
+    config_word(make_cfg(1, 0, 9216, 32'h0005_0000, codes, 64'hFFFF_0000_0000_0000));
+    fault_words(3);
+    express(64, 2);
+    run();
+    if (m_in_force != key_word - 80 + 8 || m_latcomp != 32'h0003_0000) begin
+      errors++;
+      $error("idle port: word in force has compensation %08h, not that of the passed key",
+             m_latcomp);
+    end
+  endtask
+
   // A second word pulsed from seven cycles before to seven after a /S/ word,
   // while a first word is still pending
   task automatic test_config_timing();
@@ -1419,7 +1538,7 @@ module tb;
   // A newer word pulsed two to six cycles after a /S/ word while an older word
   // is pending, after a reset of the receive domain (older word redelivered in
   // the second cycle) and in normal operation. The three words differ in
-  // preemption and compensation, so every START shows the word it adopted.
+  // preemption and compensation, so every START shows the word in force.
   task automatic check_adopted(int start_word, int expect_word, string where);
     checks++;
     if (!adopted_at_start.exists(start_word)) begin
@@ -1427,27 +1546,30 @@ module tb;
       $error("%s: no mPacket starts at word %0d", where, start_word);
     end else if (adopted_at_start[start_word] != expect_word) begin
       errors++;
-      $error("%s: mPacket at word %0d adopted the word of pulse %0d, not %0d", where, start_word,
+      $error("%s: mPacket at word %0d used the word of pulse %0d, not %0d", where, start_word,
              adopted_at_start[start_word], expect_word);
     end
   endtask
 
   task automatic test_config_handover();
-    bit [239:0] word_in_use = make_cfg(1, 1, 9216, 32'h0000_4000, codes, 0);
-    bit [239:0] word_older = make_cfg(1, 1, 9216, 32'h0001_0000, codes, 0);
+    bit [`ISL_PCFG_W-1:0] word_in_use = make_cfg(1, 1, 9216, 32'h0000_4000, codes, 0);
+    bit [`ISL_PCFG_W-1:0] word_older = make_cfg(1, 1, 9216, 32'h0001_0000, codes, 0);
     for (int after_reset = 0; after_reset < 2; after_reset++) begin
       for (int d = 2; d <= 6; d++) begin
         for (int far_key = 0; far_key < 2; far_key++) begin
           int start_word;
           int older_word;
           int second_word;
+          int in_use_word;
+          int expect_start;
           int expect_second;
-          bit [239:0] word_newer = make_cfg(1, 0, 9216, 32'h0002_0000, codes,
+          bit [`ISL_PCFG_W-1:0] word_newer = make_cfg(1, 0, 9216, 32'h0002_0000, codes,
                                             far_key ? 64'hFFFF_0000_0000_0000 : 64'd0);
           string where = $sformatf("%s, newer word %0d cycles after the /S/ word, %s key",
                                    after_reset ? "after a port reset" : "in normal operation", d,
                                    far_key ? "far" : "zero");
           config_word(word_in_use);
+          in_use_word = word_now() - 8;
           express(64, 0);
           if (after_reset) begin
             to_word();
@@ -1472,15 +1594,13 @@ module tb;
           second_word = word_now();
           express(64, 5);
           run();
-          // The newer word is judged from three cycles after the /S/ word on, and
-          // after a reset the first word is adopted whatever its key.
-          if (d <= 3) begin
-            check_adopted(start_word, (after_reset || !far_key) ? start_word + d : -1, where);
-            expect_second = -1;
-          end else begin
-            check_adopted(start_word, older_word, where);
-            expect_second = far_key ? -1 : start_word + d;
-          end
+          // The newer word is judged by a /S/ up to three cycles before it. The
+          // older word is in force six cycles after it came, unless the newer
+          // one replaced it first, and after a reset at once.
+          expect_second = far_key ? older_word : start_word + d;
+          if (!after_reset && d == 2 && far_key) expect_second = in_use_word;
+          expect_start = (d <= 3) ? expect_second : older_word;
+          check_adopted(start_word, expect_start, where);
           check_adopted(second_word, expect_second, where);
         end
       end
@@ -1547,13 +1667,17 @@ module tb;
       idles(9);
       run();
     end
-    // FIFO closed in gaps and in the middle of mPackets
+    // FIFO closed in gaps and in the middle of mPackets, each close followed
+    // by a new word as after a core reset
     for (int i = 0; i < 20; i++) begin
       int start = word_now();
       express($urandom_range(64, 200), $urandom_range(0, 7));
       idles($urandom_range(1, 40));
       if (i % 2) begin
-        for (int k = start + $urandom_range(0, 20); k < start + 22; k++) sched_closed[k] = 1'b1;
+        int close_at = start + $urandom_range(0, 20);
+        for (int k = close_at; k < start + 22; k++) sched_closed[k] = 1'b1;
+        sched_cfg[close_at+1] = 1'b1;
+        sched_cfg_word[close_at+1] = make_cfg(1, 1, 9216, 0, codes, 0);
       end
     end
     run();
@@ -1655,6 +1779,7 @@ module tb;
     test_time_exact();
     test_config_timing();
     test_config_handover();
+    test_floor();
     test_resets();
     for (int i = 0; i < 6; i++) test_random(300);
 
