@@ -92,6 +92,8 @@ module isl_shadow_regs (
   reg [NW-1:0] key_next;
   reg [NW-1:0] deadline_reg;
   reg [NW-1:0] deadline_next;
+  reg [NW-1:0] act_deadline_reg;
+  reg [NW-1:0] act_deadline_next;
   reg [`ISL_TAG_W-1:0] tag_reg;
   reg [P*CW-1:0] lag_latcomp_reg;
   reg [P*CW-1:0] lag_latcomp_next;
@@ -122,6 +124,9 @@ module isl_shadow_regs (
   reg high_greater_reg;
   reg high_equal_reg;
   reg low_reached_reg;
+  reg act_high_greater_reg;
+  reg act_high_equal_reg;
+  reg act_low_reached_reg;
 
   // Sub-nanosecond time is not needed for the key or the deadline
   wire unused_frac = &{1'b0, core_time[FRAC-1:0], act_key[FRAC-1:0]};
@@ -256,23 +261,24 @@ module isl_shadow_regs (
   integer port;
 
   always @* begin
-    shadow_next      = shadow_reg;
-    applied_next     = applied_reg;
-    apply_ns_next    = apply_ns_reg;
-    apply_sec_next   = apply_sec_reg;
-    key_next         = key_reg;
-    deadline_next    = deadline_reg;
-    lag_latcomp_next = lag_latcomp_reg;
-    pending_next     = pending_reg;
-    settling_next    = settling_reg;
-    fresh_next       = 1'b0;
-    refused_next     = refused_reg;
-    sched_valid_next = 1'b0;
-    sched_now_next   = sched_now_reg;
-    sched_sec_next   = sched_sec_reg;
-    sched_ns_next    = sched_ns_reg;
-    apply_next       = initial_reg;
-    done_next        = 1'b0;
+    shadow_next       = shadow_reg;
+    applied_next      = applied_reg;
+    apply_ns_next     = apply_ns_reg;
+    apply_sec_next    = apply_sec_reg;
+    key_next          = key_reg;
+    deadline_next     = deadline_reg;
+    act_deadline_next = act_deadline_reg;
+    lag_latcomp_next  = lag_latcomp_reg;
+    pending_next      = pending_reg;
+    settling_next     = settling_reg;
+    fresh_next        = 1'b0;
+    refused_next      = refused_reg;
+    sched_valid_next  = 1'b0;
+    sched_now_next    = sched_now_reg;
+    sched_sec_next    = sched_sec_reg;
+    sched_ns_next     = sched_ns_reg;
+    apply_next        = initial_reg;
+    done_next         = 1'b0;
 
     // Register writes
     if (write && area_shadow) begin
@@ -311,9 +317,10 @@ module isl_shadow_regs (
 
     // Activation
     if (activate) begin
-      applied_next  = shadow_reg;
-      key_next      = act_key[FRAC+:NW];
-      deadline_next = {act_key[FRAC+SETTLE+:NW-SETTLE] + 1'b1, act_key[FRAC+:SETTLE]};
+      applied_next      = shadow_reg;
+      key_next          = act_key[FRAC+:NW];
+      deadline_next     = {act_key[FRAC+SETTLE+:NW-SETTLE] + 1'b1, act_key[FRAC+:SETTLE]};
+      act_deadline_next = {core_ns_reg[NW-1:SETTLE] + 1'b1, core_ns_reg[SETTLE-1:0]};
       for (port = 0; port < P; port = port + 1) begin
         lag_latcomp_next[port*CW+:CW] =
             larger(applied_reg[port*CFG_W+LAT_LO+:CW], shadow_reg[port*CFG_W+LAT_LO+:CW]);
@@ -325,9 +332,11 @@ module isl_shadow_regs (
       done_next     = 1'b1;
     end
 
-    // Settling ends once core time reaches the deadline. The compare
-    // registers lag the deadline by one cycle, so a fresh one is skipped.
-    if (settling_reg && !fresh_reg && (high_greater_reg || (high_equal_reg && low_reached_reg))) begin
+    // Settling ends once core time reaches both deadlines, from the key and
+    // from the activation, because a key can lie in the past. The compare
+    // registers lag the deadlines by one cycle, so a fresh pair is skipped.
+    if (settling_reg && !fresh_reg && (high_greater_reg || (high_equal_reg && low_reached_reg)) &&
+        (act_high_greater_reg || (act_high_equal_reg && act_low_reached_reg))) begin
       settling_next = 1'b0;
     end
   end
@@ -369,6 +378,7 @@ module isl_shadow_regs (
   // Data held under the flags above
   always @(posedge clk) begin
     deadline_reg    <= deadline_next;
+    act_deadline_reg <= act_deadline_next;
     lag_latcomp_reg <= lag_latcomp_next;
     sched_now_reg   <= sched_now_next;
     sched_sec_reg   <= sched_sec_next;
@@ -380,11 +390,18 @@ module isl_shadow_regs (
   wire high_equal_next = core_ns_reg[NW-1:32] == deadline_reg[NW-1:32];
   wire low_reached_next = core_ns_reg[31:0] >= deadline_reg[31:0];
 
+  wire act_high_greater_next = core_ns_reg[NW-1:32] > act_deadline_reg[NW-1:32];
+  wire act_high_equal_next = core_ns_reg[NW-1:32] == act_deadline_reg[NW-1:32];
+  wire act_low_reached_next = core_ns_reg[31:0] >= act_deadline_reg[31:0];
+
   always @(posedge clk) begin
-    core_ns_reg      <= core_time[FRAC+:NW];
-    high_greater_reg <= high_greater_next;
-    high_equal_reg   <= high_equal_next;
-    low_reached_reg  <= low_reached_next;
+    core_ns_reg          <= core_time[FRAC+:NW];
+    high_greater_reg     <= high_greater_next;
+    high_equal_reg       <= high_equal_next;
+    low_reached_reg      <= low_reached_next;
+    act_high_greater_reg <= act_high_greater_next;
+    act_high_equal_reg   <= act_high_equal_next;
+    act_low_reached_reg  <= act_low_reached_next;
   end
 
   // =========================================================================

@@ -95,7 +95,7 @@
 #define ISL_APPLY_SEC_HI_MASK           0x0000FFFFu
 
 /* Settling time after an activation, ns */
-#define ISL_APPLY_SETTLE_NS             131072u
+#define ISL_APPLY_SETTLE_NS             262144u
 
 /* =============================================================================
  * Port registers, shadow and applied view

@@ -307,7 +307,7 @@
     reg_write(`SW_ISL_TRG_COUNT(0, 0), 1);
     reg_write(`SW_ISL_TRG_CTRL(0), `SW_ISL_TRG_CTRL_LAST(0) | `SW_ISL_TRG_CTRL_STOP);
 
-    // The apply of the bring-up settles for 131,072 ns after its key
+    // The apply of the bring-up settles for 262,144 ns after its key
     mode_settle();
     mode_dense_from_ns = 0.0;
     mode_dense_until_ns = mode_now_ns() + 3000.0;

@@ -71,7 +71,7 @@
 `define ISL_APPLY_REFUSED    2
 
 // Settling margin after an activation, 2^17 ns
-`define ISL_SETTLE_SHIFT     17
+`define ISL_SETTLE_SHIFT     18
 
 // -----------------------------------------------------------------------------
 // Port groups: shadow at 0x100 + 0x40 p, applied view at 0x900 + 0x40 p

@@ -25,7 +25,7 @@ module tb;
     localparam int APPLY_SEC_LO = 'h04C, APPLY_SEC_HI = 'h050, APPLY_KEY_LO = 'h058, APPLY_KEY_HI = 'h05C;
     localparam int PORT_SHADOW = 'h100, PORT_APPLIED = 'h900, PORT_STRIDE = 'h40;
     localparam int BLD_BASE = 'h400, BLD_STRIDE = 'h20, MERGE_LATE = 'h480, PK_BASE = 'h4C0;
-    localparam longint SETTLE_NS = 131072;
+    localparam longint SETTLE_NS = 262144;
     localparam int OKAY = 0, SLVERR = 2;
 
     // Port group: offsets, field masks and reset values
@@ -692,8 +692,11 @@ module tb;
                 for (int p = 0; p < P; p++) begin
                     m_lag_hold[p] = (lag_before[p] > m_applied[p][2]) ? lag_before[p] : m_applied[p][2];
                 end
+                // Settling runs from the key, or from the activation if the
+                // key is already past
                 m_key             = act_key[79:16];
-                m_deadline        = act_key[79:16] + SETTLE_NS;
+                m_deadline        = ((act_key[79:16] > core_time[79:16]) ? act_key[79:16] :
+                                     core_time[79:16]) + SETTLE_NS;
                 m_deadline_cycle  = -1;
                 m_pending         = 1'b0;
                 m_settling        = 1'b1;
@@ -1191,6 +1194,27 @@ module tb;
         expect_read(APPLY_STATUS, 32'h0);
     endtask
 
+    // A key already past, as a scheduled apply whose time has gone by gives,
+    // settles from the activation, so the next apply waits as long as ever
+    task automatic test_apply_past_key();
+        longint act_ns;
+        reg_write(APPLY_NS, $urandom_range(0, 999_999_999));
+        at_time_key = longint'(core_time[79:16]) - 50_000;
+        write_random_shadows();
+        reg_write(APPLY_CMD, 32'h3);
+        wait_not_pending();
+        act_ns = core_ns();
+        check(longint'(m_deadline) >= act_ns + SETTLE_NS - 16, "past key: deadline not from the activation");
+        time_jump = act_ns + SETTLE_NS - 1000 - core_ns();
+        idle_cycles(4);
+        expect_read(APPLY_STATUS, 32'h1);
+        reg_write(APPLY_CMD, 32'h1);
+        expect_read(APPLY_STATUS, 32'h5);
+        settle();
+        reg_write(APPLY_STATUS, 32'h4, 4'b0001);
+        expect_read(APPLY_STATUS, 32'h0);
+    endtask
+
     // Core time runs into the deadline while software polls BUSY
     task automatic test_settle_edge();
         longint start;
@@ -1492,6 +1516,7 @@ module tb;
         test_latcomp_lag();
         test_settle_edge();
         settle();
+        test_apply_past_key();
         test_irq();
         test_set_beats_clear();
         test_reset_cases();
