@@ -834,6 +834,15 @@ module tb;
   bit          drv_pending_bank = 0;
   logic [63:0] drv_key;
 
+  // A core reset empties both banks, and the next apply fills bank 1
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drv_bank         = 0;
+      drv_pending      = 0;
+      drv_pending_bank = 0;
+    end
+  end
+
   function automatic void drv_apply(input logic [63:0] key);
     if (drv_pending && now_ns >= drv_key) drv_bank = drv_pending_bank;
     drv_pending      = 1;
@@ -1223,6 +1232,16 @@ module tb;
     traffic(50, 2);
     apply_config(20000, 0, 0, 100);
     traffic(40, 2);
+    apply_config(128, 0, 0, 0);
+    drain();
+
+    // Two applies without a START between them. The second one fills the
+    // bank of the last START, and the next START must still load its values.
+    traffic(20, 2);
+    apply_config(224, 0, 0, 0);
+    idle(40);
+    apply_config(224, 1, 8'hFF, 0);
+    traffic(60, 2);
     apply_config(128, 0, 0, 0);
     drain();
 
