@@ -159,7 +159,7 @@ typedef struct {
     int       filter_mask;
 
     long      mpackets;
-    int       adopted;      /* an mPacket has taken the applied configuration */
+    int       adopted;      /* the port has taken a configuration since its reset */
 
     /* preemptable context */
     int       open;
@@ -431,6 +431,8 @@ void isl_model_init(int verbosity)
     time_samples = 0;
 }
 
+/* Configuration of an apply at once, in force from its key whether or not an
+   mPacket arrives (5.8) */
 void isl_model_port_config(int port, int enable, int preempt, int max_len, int snap,
                            long long latcomp_fs)
 {
@@ -439,6 +441,7 @@ void isl_model_port_config(int port, int enable, int preempt, int max_len, int s
     port_state[port].preempt = preempt;
     port_state[port].max_len = max_len;
     port_state[port].latcomp_ns = (double)latcomp_fs / 1e6;
+    port_state[port].adopted = 1;
 }
 
 void isl_model_port_filter(int port, int enable, int mask)
@@ -855,6 +858,7 @@ static void adopt_now(int port, double t)
     ps->latcomp_ns = c->latcomp_ns;
     parse_cfg[port].sid_method = c->sid_method;
     c->valid = 0;
+    ps->adopted = 1;
     adoptions++;
     if (verbose)
         printf("MODEL port %d adopts preempt %d snap %d filter %d/%02x method %d latcomp %.3f at %.3f ns\n",
@@ -863,8 +867,8 @@ static void adopt_now(int port, double t)
 }
 
 /* Settings that the next apply makes active at key_ns, monotonic. An apply
-   that no mPacket adopted is in effect once the next one is made, because
-   every mPacket that arrives after its settling is at or above its key. */
+   is in effect from its key whether or not an mPacket arrives, and the next
+   one is made only after its settling. */
 void isl_model_port_config_at(int port, int preempt, int snap, int filter_en, int filter_mask,
                               int sid_method, double key_ns)
 {
@@ -898,6 +902,15 @@ static void adopt_pending(int port, double wire_ns)
              c->key_ns);
     if (t < c->key_ns) return;
     adopt_now(port, t);
+}
+
+/* A line event takes a pending apply by its own time, as an mPacket does,
+   without the stimulus guard, since line events are not kept out of it */
+static void adopt_pending_line(int port, double wire_ns)
+{
+    pending_cfg_t *c = &pending_cfg[port];
+    double t = wire_ns - c->latcomp_ns + calibration_ns;
+    if (c->valid && t >= c->key_ns) adopt_now(port, t);
 }
 
 /* Stream keys of a frame, and table entries, for the stimulus */
@@ -1076,15 +1089,27 @@ static void decode_mpacket(void)
 static void decode_line_event(void)
 {
     port_state_t *ps = &port_state[burst_port];
-    double start_ns = mono_of_fs(burst_first_fs) - ps->latcomp_ns;
+    double start_ns;
+    double release_fs = ps->resets ? ps->reset_release_fs[ps->resets - 1] : 0.0;
+    int replay = 0;
     exp_rec_t *rec;
 
-    /* The receiver takes a new configuration only with an mPacket, so until
-       then it runs disabled and reports no line event */
-    if (!ps->adopted) {
+    /* The event is compensated with, and reported under, the apply its own
+       time selects. A port reset leaves the port disabled until the word in
+       force is delivered again, soon after the release. */
+    adopt_pending_line(burst_port, mono_of_fs(burst_first_fs));
+    if (!ps->adopted && ps->resets && burst_first_fs > release_fs &&
+        burst_first_fs < release_fs + ADOPT_DELIVERY_NS * 1e6) {
+        replay = 1;
+    } else if (!ps->adopted && ps->resets && burst_first_fs >= release_fs + ADOPT_DELIVERY_NS * 1e6 &&
+               !(core_resets && burst_first_fs < core_reset_ready_fs[core_resets - 1])) {
+        ps->adopted = 1;
+    }
+    if (!ps->adopted && !replay) {
         lines_before_adoption++;
         return;
     }
+    start_ns = mono_of_fs(burst_first_fs) - ps->latcomp_ns;
     rec = new_record(burst_port, REC_LINE, start_ns);
     rec->line_kind = LINE_ERROR;
     if (burst_ctrl[0] && burst_octet[0] == CC_SEQ && burst_count >= 4) {
@@ -1098,7 +1123,7 @@ static void decode_line_event(void)
     rec->start_fs = burst_first_fs;
     rec->end_fs = burst_first_fs + burst_slot_fs * burst_count;
     rec->first_fs = burst_first_fs;
-    rec->excusable = excused_by_reset(burst_port, rec->start_fs, rec->end_fs);
+    rec->excusable = replay || excused_by_reset(burst_port, rec->start_fs, rec->end_fs);
 }
 
 int isl_model_burst_end(void)

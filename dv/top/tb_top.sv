@@ -1218,8 +1218,8 @@ module tb_top;
     default_clocks();
     bring_up();
     wait_locked(60000.0);
-    // The first line event of each port comes before any mPacket, while the
-    // port still runs its reset configuration, and must not be reported
+    // The first line event of each port comes before any mPacket, with the
+    // configuration of the bring-up in force from its key, and is reported
     for (int n = 0; n < runs; n++)
       for (int p = 0; p < PORTS; p++) begin
         if (n % 4 == 3) compose_error_run(8 * (1 + n % 3));
