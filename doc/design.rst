@@ -60,37 +60,36 @@ with a pulse ``cfg_apply`` and a key ``cfg_key`` (monotonic ns). The values
 are stable from one ``cfg_apply`` to the next, and two pulses are at least
 the settling time of the interface specification (10.7) apart.
 
-The header parser, the preemption tracker and the record builder of a port
-adopt applied values per mPacket, and all three decide it by one rule, for
-the cycle in which the START entry is taken from the receive FIFO:
+The register block numbers the applies with a 2-bit tag (``cfg_tag``), 1 for
+the apply after reset and one more for each apply after it, and the tag travels
+in every port configuration word. The receiver alone decides which word each
+mPacket and line event uses (3.2) and writes that word's tag into the receive
+entry. The entries of an mPacket carry the tag of its START.
 
-* the START adopts the last apply whose ``cfg_apply`` pulse is in its take
-  cycle or earlier, when no earlier START has adopted that apply and the
-  time in the START entry, in whole ns, is at or above its key;
-* a START taken in the cycle before the pulse is judged against the
-  previous apply only;
-* the time compared is the one in the START entry as the receiver wrote it,
-  before the record builder's time checks (Capture Records, section 6.9);
-* every entry of the mPacket, its END and its results use the values its
-  START adopted, or the values in effect before it when it adopted none.
+Every core unit that uses applied values keeps two banks of them, and each
+apply fills the bank that the one before it did not (``isl_cfg_bank``). One tag
+gate per port (``isl_cfg_tag_gate``), at the FIFO read of the port pipeline,
+keeps the tags of the last two applies and turns the tag of each entry into
+the bank that holds its apply, in ``ISL_RXE_BANK``. A tag of neither apply is
+stale, which only a receive clock cut or a port reset spanning two applies
+gives. It takes the current bank, and its START is marked unlocked. No core
+unit compares a time with the key.
 
-After a core reset every unit behaves as though the reset values had been
-applied with key 0 before the first take, so the first START adopts them.
-The gate mirror has no shadowed setting and adopts nothing.
+The header parser, the preemption tracker and the record builder select the
+bank of each START and keep it for the rest of the mPacket. The parser selects
+in each of its three stages, one, two and three cycles after the take, and
+fills the banks of stages two and three one and two cycles after the apply.
+The record builder carries the bank beside its delay line and loads the snap
+length, the space need and the filter settings of that bank at every START.
+After a core reset both banks hold the reset values. The gate mirror has no
+shadowed setting.
 
-A unit may decide later in its pipeline, as long as it sees the apply state
-of the take cycle. The parser compares the START time with the keys in the
-take cycle and carries the result to its three adopting stages, which lie
-one, two and three cycles after the take. The first stage adopts the TPIDs,
-the EtherTypes, the class map, the stream identification setting and the
-comparator offsets. It compares the EtherType with the PTP, IPv4 and IPv6
-settings and passes only the match flags on, so the later stages need none of
-those settings. The record builder decides in the cycle after the take and carries
-the decision, with the bank of applied values it names, beside its delay
-line to the cycle in which it handles the START (``ISL_ANL_LAT`` after the
-take). It keeps two banks of applied values, filled alternately by the
-applies, so a START in the line keeps its values when the next apply
-arrives.
+An entry with a new tag reaches the gate at least nine cycles after the apply
+pulse, through the configuration crossing, the receiver and the FIFO, and
+every bank is filled two cycles after it, so no item meets a bank before it is
+filled. Settling (Interface Specification, section 10.7) keeps an apply from
+refilling a bank while an item of its apply is still in a FIFO, a pipeline or
+the event lane.
 
 3 Receive side
 ==============
@@ -99,8 +98,8 @@ arrives.
 -------------------
 
 ``isl_rx_port`` writes at most one entry per receive cycle into the receive
-FIFO. An entry is ``ISL_RXE_W`` bits wide, with a type, a 64-bit payload and a
-40-bit control field.
+FIFO. An entry is ``ISL_RXE_W`` bits wide, with the apply tag (2.4), a type, a
+64-bit payload and a 42-bit control field.
 
 The following table lists the entry types.
 
@@ -158,22 +157,44 @@ to the receive domain. ``cfg_valid`` pulses once for every new word. After a
 reset of the receive domain alone it pulses in the second cycle after the reset
 ends with the last word delivered before it, and once more with the newest word
 when the handshake has completed. A core reset clears the kept word, so after
-it only the handshake delivers. The receiver holds the word as pending, and
-adopts it for the first mPacket whose first-octet time in ns is at or above the
-word's key field. The first word after a reset of the receive domain is adopted
-by the next mPacket whatever its key. A port whose enable bit is clear writes no
-entry.
+it only the handshake delivers. The receiver holds the word as pending. A port
+whose enable bit is clear writes no entry.
 
 The hold stage computes a START's kind, frame and fragment numbers, preamble
 check, compensated time and the upper part of the key compare twice, once with
-the words in use and once with the pending word. The check stage, one cycle
-later, completes the key compare and picks one of the two sets. A word that
-arrives between the two stages replaces the pending word, so the check stage
-registers its own copy of the pending word (valid flag, enable, preemption,
-clamped maximum length, compensation, code table and the lower 24 bits of the
-key) alongside the precomputed fields. It adopts that copy, and a word that
-replaced it stays pending. Two STARTs are always at least two cycles apart at
-the check stage, so no adoption can fall between the copy and its use.
+the word in force and once with the pending word. Line events get the time and
+the key compare in the same way. The check stage, one cycle later, completes
+the key compare and adopts the pending word for a START or line event whose
+time under it is at or above the key. A word that arrives between the two
+stages replaces the pending word, so the check stage registers its own copy of
+the pending word (valid flag, enable, preemption, clamped maximum length,
+compensation, code table, tag and the lower 24 bits of the key) alongside the
+precomputed fields, and adopts that copy.
+
+Items reach the check stage in time order, so an adoption leaves no later item
+short of the key. The one exception is the error line event of discarded
+starts, whose time can lie behind STARTs already written. It decides nothing
+and takes the word in force. The item right behind an adoption had its fields
+under the word in force computed against the old word, so it adopts the same
+copy again. A line event does not adopt a copy that was replaced in the cycle
+before, because a line event right behind it would then find neither word
+among its fields.
+
+Without items the port adopts by its own time. In a hold-stage cycle without an
+item the time is taken at lane 0, and the key compare then tells whether the
+port time has passed the key. The check stage sets a floor flag on such a
+result and adopts three cycles later, by which time every item in flight lies
+past the key, because a START that waits for its turn (5.2 of the
+specification) trails the port time by at most two words. A new word clears
+the flag. The floor adoption can fall inside an mPacket, so the giant threshold
+of the delineation and the close of an open preemptable frame follow the word
+of the last START, not the word in force.
+
+After a reset of the receive domain the first word that arrives is adopted at
+once, whatever its key. A core reset closes the receive FIFO, and on that edge
+the receiver returns to its reset word (tag 0, disabled) and drops a pending
+word, so it agrees with the core units, whose banks are reset, until the first
+apply.
 
 3.3 Receive FIFO
 ----------------
@@ -453,8 +474,8 @@ Module                 Flops    Reason
                                 is filled word by word while the header of an earlier line
                                 is patched in the same cycle, and a port's 4,096 bits are
                                 within the flop limit
-``isl_cfg_adopt``      11,404   the parser's adopted settings are read by every comparator
-                                and decoder at once and form no array
+``isl_cfg_bank``       11,404   the parser's two banks of applied settings are read by every
+                                comparator and decoder at once and form no array
 ``isl_frer_events``    10,446   the FRER event queue is read at several places in one cycle
 ``isl_corr_queue``     10,176   the correlator's lane and histogram queues take up to five
                                 writes a cycle, into consecutive slots
@@ -643,9 +664,9 @@ cycle.
 
 Every analysis unit serves its own register window on the internal register
 bus (4.1). The windows are ``ISL_WIN_*`` in ``isl_defs.vh``. Settings that
-the specification lists as shadowed are held as shadow, applied and active
-copies by ``isl_cfg_adopt``. The applied copy is taken at ``cfg_apply``,
-and the active copy at a START by the rule of 2.4.
+the specification lists as shadowed are held as a shadow copy and two banks
+of applied copies by ``isl_cfg_bank``. An apply fills one bank, and each
+START selects the bank that its entry names (2.4).
 
 7 Analysis Units
 ================

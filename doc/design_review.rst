@@ -422,9 +422,11 @@ later and the staging macros' inputs behind a register.
 
 The following table lists the findings of the review of a change that lets
 an apply still pending when the next ``cfg_apply`` arrives be adopted in that
-cycle. The change was not built in this round. The next plan adopts a pending
-apply when its settling ends instead (AD-03), and each fix below is given for
-that plan.
+cycle. That change was never built. The change built instead has the receiver
+decide the apply of every mPacket and line event, adopt a pending word on an
+idle port by its own time, and name the apply in the receive entry by a tag,
+whose bank every core unit selects. Each fix below says what that change does
+for the case.
 
 .. list-table::
    :header-rows: 1
@@ -438,30 +440,69 @@ that plan.
    * - AD-01
      - After a core reset the reset word reaches a receiver that still holds a word whose key was never reached. Adopting the pending word first enables a port that software never saw enabled, and its line events are recorded with that word's LATCOMP. A replayed word after a receive-domain reset meets the resent word the same way
      - moderate
-     - Only a word from a real apply makes the pending word adopted. The port word carries a bit that marks the reset apply, a replay and a resend, and on such a word the receiver replaces the pending word as it does today
-     - Change not built in this round. Not tested
+     - A core reset returns the receiver to its reset word and drops a pending word when the reset closes its receive FIFO, so the reset word meets no pending word. A pending word whose key has passed is adopted on an idle port within 10 receive cycles, so a replay after a receive-domain reset meets an older word only when that word's key is still ahead
+     - ``unit/rx_port`` (FIFO closes, each followed by a new word as after a core reset), ``top/reset-core``
    * - AD-02
      - After a receive-domain reset the replayed word is pending with the restart flag set. The newest word, applied during the reset with a key 1 ms ahead, replaces it and is adopted by the first mPacket whatever its key, so the receiver classifies with the new preemption handling while the tracker keeps the old one until the key. This fails today
      - minor
-     - The restart ends at the adoption of the replayed word, also when that adoption is forced, so the newest word is judged by its key
-     - Change not built in this round. ``top/adopt-restart`` fails today and is listed as a known issue
+     - The first word delivered after the reset is adopted at once, with or without an item, and the restart ends there, so the newest word is judged by its key
+     - ``top/adopt-restart``, ``unit/rx_port`` (a newer word with a far key two to six cycles after a ``/S/`` after a port reset)
    * - AD-03
      - An idle port whose last apply lowered LATCOMP stamps its line events with the old LATCOMP after settling ends, so they are released as late. With a second apply the plan adopts the first at the second pulse, and line events change LATCOMP without an mPacket. The plan closes only the case in which a second apply arrives
      - moderate
-     - Every unit that still holds an apply pending adopts it when settling ends, on a notice from the register block that the crossing carries to the receivers. An apply then never meets a pending one, except the reset apply, and the sections on line events and port configuration of the interface specification say when a line event takes a new LATCOMP
-     - Change not built in this round. ``top/adopt-pending`` (two applies with no mPacket between them on an idle port) fails today and is listed as a known issue. The idle port with a lowered LATCOMP is not tested
+     - A line event takes the word its own time selects, and an idle port adopts a pending word within 10 receive cycles after its port time passes the key, so a lowered LATCOMP reaches the line events at the key. The core units need no adoption of their own, because they select by the tag
+     - ``top/adopt-pending`` (two applies with no mPacket between them on an idle port), ``unit/rx_port`` (line events alone after a key, and a passed key in force before a word with a far key replaces it)
    * - AD-04
      - The record builder applies its decision 13 cycles after the take. A load of its registers at the pulse reaches a START taken just before the pulse that the parser and the tracker have already handled with the older values, so its filter judges comparator results of another apply. In the cycle after such a load the need can exceed the keep limit, and a record can overrun the buffer
      - moderate
-     - The forced adoption goes down the builder's decision line as a token beside the adopt and bank bits, entered with the pending bank. The registers load when it leaves the line, and in that cycle the need and snap are driven from the bank as an adoption does, so the keep and marker limits follow in the same cycle
-     - Change not built in this round. Not tested
+     - No unit loads values at the pulse. The builder loads the snap length, need, keep and filter of a START from the bank its tag names when it handles the START, and settling keeps an apply from refilling a bank that an item in flight names
+     - ``unit/record_builder`` (apply rounds with the parser, and two applies without a START between them)
    * - AD-05
      - In the stated exception (a receive clock cut or unlocked port time), an mPacket whose hold stage is in the cycle of the forced adoption takes its time and classification from one word and its enable, preemption and maximum length from another. A START held back across a cut of 131 us or more is run by the receiver with the older word and by the core units with the newer apply
      - minor
-     - The hold stage computes the values in use from the pending word in the cycle in which a word replaces it. The remaining difference between the receiver and the core units needs a key check in both domains, so it is written into the sections on port configuration and preemption of the interface specification as an exception
-     - Change not built in this round. Not tested
+     - Each item takes one word in one check cycle, and the core units use the apply its tag names, so the receiver and the core units agree. A START whose tag names neither of the last two applies, after a cut or port reset spanning two applies, takes the newest values and is marked UNLOCKED (interface specification, section 6.3)
+     - The stale START is not tested
    * - AD-06
      - The plan judged a START in the pulse cycle against the new apply. The adopting stages see the START taken one cycle before the pulse then, so a past key lets the parser and the tracker give it the new apply and the builder the older one
      - minor
-     - The item in the pulse cycle is judged against the older pending apply, which gives the same values as the forced adoption. The new apply is judged from the STARTs taken in the pulse cycle or later, as today
-     - Plan text. Not tested
+     - No unit judges a START at its take. The bank comes with the entry, so a START taken in the pulse cycle keeps the apply the receiver chose for it
+     - ``unit/preempt_tracker`` (a START taken in the cycle of the apply and in the cycle before it), ``unit/record_builder`` (apply rounds)
+
+The following table lists the findings of the review of the plan that was
+built, in which the receiver decides the apply of every item and the core
+units select a bank by the tag of the entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 10 30 30
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR-01
+     - Port 1 takes an mPacket under apply A in bank 0. Apply B raises its SNAP_LEN and fills bank 1, and apply C changes only port 0 and fills bank 0. The next mPacket of port 1 carries C's tag, in bank 0, which the plan's rule of loading only at a START of another bank than the last one's leaves on A's snap length and filter
+     - serious
+     - The builder loads the snap length, need, keep and filter settings from the bank of every START
+     - ``unit/record_builder`` (two applies without a START between them, the second one naming the bank of the last START)
+   * - AR-02
+     - An apply whose key was already past at its activation settled in a few cycles, so the next apply could follow about 10 cycles later and refill the bank of a START still on its way to the builder, or make its tag stale
+     - serious
+     - Settling lasts until core time passes the later of the key and the activation time plus 262,144 ns, with the second compare registered like the first
+     - ``unit/regs`` (an apply with a key 50 us in the past stays busy until the settling length after its activation)
+   * - AR-03
+     - The event lane holds an event for its lag plus the largest latency compensation. After an apply that raises LATCOMP to 65,535 ns an END event can leave the lane about 5.3 us after a settling of 131,072 ns, after the next apply refilled its bank in the correlator
+     - moderate
+     - Settling doubles to 262,144 ns, which the worst case of about 136,400 ns after the key stays within, and the interface specification (section 10.7) names the lane's lag in the margin
+     - ``unit/regs``. The worst case is not simulated
+   * - AR-04
+     - A stale START is handled with the current bank, while the receiver classified it with its own older word, so an assertion that its preemption bit equals the bank's fires after a cut spanning two applies
+     - minor
+     - The tracker checker exempts stale STARTs from that assertion
+     - ``a_start_mode_of_bank`` in the tracker checker. No test gives a stale START
+   * - AR-05
+     - The hold-stage time lags the port time by about 5 cycles, so an idle port adopts at port time key + LATCOMP + about 20.5 ns, and with the servo error at core time up to key + 65,572 ns, not key + 65,560 ns
+     - minor
+     - The interface specification (section 5.8) gives the idle adoption as no more than 10 receive cycles after the first word at the pins whose compensated time reaches the key
+     - ``unit/rx_port`` (words taken on an idle port at their keys)

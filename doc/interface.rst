@@ -122,6 +122,8 @@ Reset              Effect
                    and offset 0, and any pending step, scheduled action or register
                    access is dropped. The receivers discard what they receive until
                    their receive FIFOs reopen (3.3), and resume at the next ``/S/``.
+                   Each receiver is disabled from the closing of its FIFO until
+                   software applies a configuration (5.8).
                    The port time counters keep running, and the servo acquires them
                    again (section 4.7). The port registers return to their reset
                    values, so capture stays off until software sets it up again.
@@ -147,7 +149,9 @@ Each port's receive FIFO carries its receive entries from the receive domain to
 the core. Entries in the FIFO when either side is reset are discarded, and the
 pointers of both sides restart from zero, so no entry is read twice and no
 entry older than the reset is read. The receiver discards its input while the
-write side is closed and resumes at the next ``/S/``.
+write side is closed and resumes at the next ``/S/``. Every entry carries a
+2-bit tag of the apply whose configuration word the receiver used for it, and
+the entries of an mPacket carry the tag of its START.
 
 Each reset reaches the other side through a reset synchronizer and two more
 flops of that side's clock, and a side's own reset passes the same two flops.
@@ -690,6 +694,10 @@ and data continue the run silently. Delivery words (5.2) are not examined and
 end a run. The error line event of discarded starts (5.2) stands apart from
 the runs.
 
+A line event is compensated with, and reported under the enable bit of, the
+configuration word that its own time selects by the rule of 5.8. The error line
+event of discarded starts uses the word in force when it is handed over.
+
 5.8 Port Configuration
 ----------------------
 
@@ -712,39 +720,38 @@ open preemptable frame, its line-event runs and the adoption of new words go on
 as described here.
 
 A new configuration word is delivered to the receive domain with a pulse. The
-receiver holds it as pending and adopts it for the first mPacket whose
-timestamp in ns, computed with the pending word's own latency compensation, is
-at or above the key (key 0 adopts it at the next mPacket). That mPacket and
-every later one use the whole new word, and the pending word is then cleared.
+receiver holds it as pending. Every mPacket and line event whose time in ns,
+computed with the pending word's own latency compensation, is at or above the
+key takes the whole pending word, which is then in force for it and every later
+one. A port without traffic takes the word no more than 10 receive cycles after
+the first word at its pins whose time, compensated in the same way, is at or
+above the key, so an idle port changes its configuration at the key. The whole
+mPacket uses the word of its START, and its entries carry that word's tag
+(3.3).
 
-A new word replaces a pending word that has not been adopted. The receiver
-judges each mPacket against the pending word four cycles after its ``/S/``
-word was at the pins, and every mPacket is judged against exactly one word.
-For a word delivered in cycle ``r``, an mPacket whose ``/S/`` word is at the
-pins in cycle ``r - 3`` or later is judged against the new word, and one at
-``r - 4`` or earlier against the word it replaced. An mPacket judged against a
-word adopts that word when its key is reached, even where the new word has
-already replaced it (``r - 4``), and the new word then stays pending. An
+Each mPacket is judged against the word pending four cycles after its ``/S/``
+word was at the pins. For a word delivered in cycle ``r``, an mPacket whose
+``/S/`` word is at the pins in cycle ``r - 3`` or later is judged against it. An
 mPacket received without data (5.2) is judged four cycles after its first
-delivery word, so the same holds for it with that word in place of its ``/S/``
-word.
-
-A line event is compensated with the latency compensation in use by the last
-mPacket received before its word, or by the reset values when there is none.
+delivery word. A new word replaces a pending word, which then never comes into
+force. With applies the settling time apart (10.7) that happens only when words
+are delivered again after a reset or while a receive clock is cut.
 
 After a reset of the receive domain the port is disabled, with preemption off,
 a maximum length of 9,216, no latency compensation and the code table at its
-reset values, until an mPacket adopts the first configuration word. The first
-word after the reset is adopted by the next mPacket whatever its key, because
-the port time restarts from 0 and is not related to the core time until the
-servo acquires it. After a reset of the receive domain alone, the last word
-delivered before the reset is delivered again in the second receive cycle after
-it ends (``r`` = 1), so an mPacket in the first cycle after the reset is received
-with the configuration that was in use. The newest word follows when the
-crossing has completed, and is adopted by its key. After a core reset the
-crossing delivers only the newest word, which carries the register reset values
-(section 10.4), so the port is then disabled until software applies its
-configuration again.
+reset values, until the first configuration word arrives. That word is taken
+whatever its key, for every mPacket judged against it and without traffic two
+cycles after it arrives, because the port time restarts from 0 and is not
+related to the core time until the servo acquires it. Later words are taken by
+their keys. After a reset of the receive domain alone, the last word delivered
+before the reset is delivered again in the second receive cycle after it ends
+(``r`` = 1), so an mPacket in the first cycle after the reset is received with
+the configuration that was in use. The newest word follows when the
+crossing has completed, and is taken by its key. A core reset returns the
+receiver to the reset configuration when its receive FIFO closes and drops a
+pending word. The crossing then delivers only the newest word, which carries
+the register reset values (section 10.4), so the port stays disabled until
+software applies its configuration again.
 
 5.9 Resets and Flushes
 ----------------------
@@ -757,8 +764,9 @@ While the receive FIFO is closed (during a reset of either domain, section 3.3),
 the receiver writes nothing. An mPacket that was not whole when the
 FIFO closed delivers nothing more, and the core side closes it as truncated.
 An mPacket that started while the FIFO was closed is not delivered at all, and
-reception resumes with the next mPacket. The receiver keeps its own state
-(configuration, open preemptable frame) through a flush.
+reception resumes with the next mPacket. The receiver keeps its open
+preemptable frame through a flush, and a core reset returns its configuration
+to the reset values (5.8).
 
 5.10 Latency
 ------------
@@ -845,6 +853,10 @@ whatever its kind and errors. CAPLEN is the smaller of the wire length and the
 port's snap length (SNAP_LEN, limited to 16,344), and the record carries the
 first CAPLEN data octets, check octets included when they fall within it. LEN is
 ``32 + 8 * ceil(CAPLEN / 8)``.
+
+A START whose apply the core units no longer hold, after a receive clock cut or
+port reset that spans two or more applies, is handled with the newest applied
+values and has UNLOCKED set in its record.
 
 The following table gives word 2 of a FRAME record.
 
@@ -1039,16 +1051,12 @@ The filter acts after the space decision, so an mPacket dropped for space is
 counted as dropped even when the filter would have removed it.
 
 The snap length, FILTER_EN, FILTER_MASK and FILTER_CMP of a port are
-applied as section 10 describes. The builder adopts newly applied values at
-the START given by the rule of adoption (Islander-TSN Microarchitecture,
-section 2.4), which is the same START at which the port's header parser and
-preemption tracker adopt theirs. That START is the first one taken from the
-receive FIFO in the cycle of the apply pulse or later whose time in ns, as
-received and before the checks of 6.9, is at or above the apply key. A
-filter therefore always acts on comparator results computed with the
-comparator settings of the same apply. After a core reset the values
-present during the reset are in effect until the first START, which adopts
-the values then applied.
+applied as section 10 describes. The builder, the port's header parser and its
+preemption tracker use for an mPacket the values of the apply whose
+configuration word the receiver used for its START (5.8), which the tag of its
+entries names. A filter therefore always acts on comparator results computed
+with the comparator settings of the same apply. After a core reset the reset
+values are in effect until the first apply.
 
 6.8 Builder counters
 --------------------
@@ -2028,10 +2036,12 @@ next cycle it pulses ``cfg_apply`` and ``pcfg_apply`` with the key, and the
 outputs and the applied view show the new values from that cycle on. An
 activation reported while no apply is pending is ignored.
 
-Settling lasts until the core monotonic time reaches the key plus 131,072 ns.
-The margin exceeds the largest latency compensation (65,536 ns) and the pipeline
-delay, so every unit has adopted the previous values before new ones can
-arrive. BUSY clears no more than four cycles after the core time reaches that
+Settling lasts until the core monotonic time reaches the later of the key and
+the activation time, plus 262,144 ns. The margin exceeds the largest latency
+compensation (65,536 ns), the pipeline delay and the lag of the event lane
+(section 18.4.2), so no item of the apply before the previous one is still in
+flight when new values arrive. Every core unit holds the values of the current
+and the previous apply. BUSY clears no more than four cycles after the core time reaches that
 point. A GO command executed while BUSY is set is refused. It sets REFUSED and
 changes nothing else.
 

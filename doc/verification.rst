@@ -252,8 +252,9 @@ Target                          What it checks                                  
                                 through ``pps_out`` and the timestamp constant
 ``test-top-bigrec``             records longer than a 4 KiB buffer dropped with     staging drops
                                 staging markers
-``test-top-lines``              line events of every kind, and none reported        line events
-                                before a port has taken its configuration
+``test-top-lines``              line events of every kind, the first of each port   line events
+                                before any mPacket and reported under the
+                                configuration in force from its key
 ``test-top-stall``              host memory stops taking beats for 25.6 us at line  staging drops,
                                 rate, drops counted by the packer and not by the    exactly once
                                 builders
@@ -637,9 +638,11 @@ rx_port               delineation, code table, CRC and mCRC, errors, per-entry c
                       the next ``/S/`` in either of the two words after such a
                       start on every free lane, chains that discard one and three
                       starts into an error line event,
-                      the word each mPacket adopts when a newer word arrives two to
-                      six cycles after its ``/S/`` word, in normal operation and
-                      after a port reset
+                      the word in force for each mPacket when a newer word arrives
+                      two to six cycles after its ``/S/`` word, in normal operation
+                      and after a port reset, words taken on an idle port at their
+                      keys with line events alone after the first, and FIFO closes
+                      that return the port to its reset word
 async_fifo            crossing under traffic, each reset alone, pointer clears,
                       eight write clock cuts with words in flight, every word
                       written before a cut read during it
@@ -647,7 +650,8 @@ time_base             PTP time, set, steps with the step lead, slew, 1PPS, servo
 bus_sync, ram         configuration crossing, RAM wrappers against their macros
 record_builder        records, drops, filter with comparators, analysis fields, the
                       time left code over every exponent and at saturation,
-                      adoption at the take cycle, time replacement
+                      bank of each START, two applies without a START between them,
+                      time replacement
 event_merger          record lane order, ties, steps, late items, D_rec
 capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER and
                       STOPPED records, triggered stop, notice queue, staging markers
@@ -659,7 +663,8 @@ capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER
                       step inside the post-trigger count, the restart after an
                       error while dropped records keep arriving
 dma                   descriptors, bursts, completions, errors, throughput
-regs                  every register, apply, unit windows, first cycle after reset
+regs                  every register, apply, apply tags, settling after a key already
+                      past, unit windows, first cycle after reset
 hdr_parser            every header form from scapy cases, comparators at every
                       anchor, signature, stream keys, fragments with express frames
                       between, early class, adoption, moved TPIDs, R-TAG, PTP and
@@ -1241,7 +1246,7 @@ Target                         Result  Figures
 ``test-top-reset-core``        pass    first-cycle read accepted, 609 records in a stop marker
                                        (601 expected, 8 within 200 ns of the key)
 ``test-top-bigrec``            pass    4 records counted by staging markers
-``test-top-lines``             pass    32 line events, 4 before configuration not reported
+``test-top-lines``             pass    36 line events, 4 of them before any mPacket, all reported
 ``test-top-stall``             pass    2,656 records dropped by the packer, none by the builders
 ``test-top-clockloss``         pass    three truncated records, BLD_TRUNCATED 3, two starts after a
                                        cut recorded without data, no other loss
@@ -1306,11 +1311,9 @@ Target                         Result  Figures
                                        discarded starts in error line events
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                        1,307 records, no loss
-``test-top-adopt-pending``     fail    port 1 records the mPacket before the second key with the
-                                       snap length and stream method from before the first apply,
-                                       port 0 stamps it without the compensation of the first
-``test-top-adopt-restart``     fail    the start fragment before the key is recorded as a start
-                                       (kind 1), where the word in use makes it bad SMD (kind 5)
+``test-top-adopt-pending``     pass    8 records, the mPackets before the second key under the
+                                       first apply on both ports
+``test-top-adopt-restart``     pass    3 records, the start fragment before the key bad SMD (kind 5)
 ``test-trig-ontime``           pass    77 edges in their exact cycle, 41 of them on FRER verdicts
                                        at the 100 ns delay with the four ports' frame ends bunched
 ``test-trig-latency``          pass    worst decision 91.0 ns in every class; a gate closed at the
