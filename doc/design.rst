@@ -84,6 +84,13 @@ length, the space need and the filter settings of that bank at every START.
 After a core reset both banks hold the reset values. The gate mirror has no
 shadowed setting.
 
+The latency correlator keeps two banks of its roles, methods and settings as
+well. The event builder copies the bank of each mPacket's START into its end
+event (``ISL_EV_BANK``), which the event lane passes on unchanged, and the
+correlator judges each frame end wholly under that bank. Its operations carry
+the bank to the lanes, which take the timeout and histogram settings from it,
+and a scrub takes the bank of the last apply.
+
 An entry with a new tag reaches the gate at least nine cycles after the apply
 pulse, through the configuration crossing, the receiver and the FIFO, and
 every bank is filled two cycles after it, so no item meets a bank before it is

@@ -5398,20 +5398,15 @@ wait meanwhile.
 
 CTRL, TIMEOUT, HIST_BASE and HIST_SHIFT are shadowed, and the roles come from
 the applied port registers. At every ``cfg_apply`` the correlator takes the
-shadow values and the port roles as its applied copy, shown at offset 0x40 of
-the pair group. It adopts them for the first event, of any kind, whose time in
-ns is at or above ``cfg_key``, and for every event after it. The watermark token
-counts as such an event, so an apply is adopted when the token reaches its key
-even if no frame arrives. An apply reaches every event presented in the cycle
-after its ``cfg_apply`` pulse or later. Each operation and each sample keeps the
-settings it was adopted under until it leaves the correlator. After a reset the
-correlator behaves as though an apply of the reset values with key 0 were
-pending.
-
-An apply that arrives before the previous one has been adopted replaces it.
-Because two applies are at least the settling time of section 10.7 apart, and the
-token trails the core time by less than that, this happens only while the event
-lane presents no token.
+shadow values and the port roles into the one of its two banks that the apply
+before did not fill, and shows them as its applied copy at offset 0x40 of the
+pair group. Every frame end is judged wholly under the apply that the START of
+its mPacket took in the receiver (5.8), with that apply's roles, method and
+settings. An ingress and an egress frame end under different applies pair only
+if their keys match, so a pair across an apply that changes its method is not
+matched. Each operation and each sample keeps the settings of its apply until it
+leaves the correlator, and the scrubber uses those of the last apply. After a
+reset both banks hold the reset values.
 
 22.8 Throughput
 ---------------

@@ -716,8 +716,8 @@ frer                  the unit beside the lane with a lane model: arrivals, rele
 stats                 snapshot at a PTP time with five events a cycle, steps,
                       consistent 64-bit reads
 lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot,
-                      an apply that only watermark tokens reach before the next
-                      apply replaces its values
+                      an apply that no frame reaches before the next apply, an
+                      apply that changes a pair's method with copies in flight
 ====================  ==============================================================
 
 2.4 Formal proofs

@@ -238,7 +238,6 @@ module isl_analysis (
       .cfg_pair      (cfg_pair),
       .cfg_pair_valid(cfg_pair_valid),
       .cfg_apply     (cfg_apply),
-      .cfg_key       (cfg_key),
       .snap_valid    (snap_valid),
       .snap_key      (snap_key)
   );

@@ -1,5 +1,5 @@
 // =============================================================================
-// isl_corr_intake.v : frame ends to table operations, settings adoption
+// isl_corr_intake.v : frame ends to table operations, settings banks
 // =============================================================================
 
 `include "isl_defs.vh"
@@ -20,7 +20,6 @@ module isl_corr_intake (
     input wire [     `ISL_PORTS-1:0] cfg_pair,
     input wire [`ISL_CORR_PAIRS-1:0] cfg_pair_valid,
     input wire                       cfg_apply,
-    input wire [      `ISL_NS_W-1:0] cfg_key,
 
     // Shadow settings of both pairs
     input wire [`ISL_CORR_PAIRS-1:0] sh_enable,
@@ -32,7 +31,7 @@ module isl_corr_intake (
     output wire [`ISL_CORR_PAIRS-1:0] ap_method,
     output wire [`ISL_CORR_PAIRS*`ISL_CORR_SET_W-1:0] ap_set,
 
-    // Settings by generation, {gen 1 pair 1, gen 1 pair 0, gen 0 pair 1, gen 0 pair 0}
+    // Settings by bank, {bank 1 pair 1, bank 1 pair 0, bank 0 pair 1, bank 0 pair 0}
     output wire                                         cur_gen,
     output wire [2*`ISL_CORR_PAIRS*`ISL_CORR_SET_W-1:0] gen_set,
 
@@ -57,32 +56,32 @@ module isl_corr_intake (
   localparam [CFG_W-1:0] CFG_RESET = {SET_RESET, SET_RESET, 2'b00, 2'b11, 2'b00, 4'h0, 8'h00};
 
   // =========================================================================
-  // Applied copy and apply key
+  // Applied banks
   // =========================================================================
-  // The key compare runs in stage A and the adoption in stage B, so stage B
-  // takes the applied copy one cycle behind the key. The pending flag clears
-  // at the first item at or after the key, and later items find the new values
-  // active by the time they reach stage B.
-  //
-  // The watermark token adopts as well, for the events of later cycles. An
-  // apply that no frame reaches would otherwise be replaced by the next one
-  // without ever being adopted.
-  reg [CFG_W-1:0] applied_reg;
-  reg [CFG_W-1:0] applied_b_reg;
-  reg [CFG_W-1:0] active_reg;
-  reg [NW-1:0] key_reg;
-  reg pending_reg;
-  reg gen_reg;
-  reg [2*SW-1:0] bank_reg[0:1];
+  // Each apply fills the bank that the one before it did not, as in every
+  // port unit, and each event is judged wholly under the bank that its
+  // mPacket's START named. The scrubber uses the bank of the last apply.
+  reg [CFG_W-1:0] bank_cfg_reg[0:1];
+  reg last_bank_reg;
 
   wire [CFG_W-1:0] shadow = {sh_set, sh_method, sh_enable, cfg_pair_valid, cfg_pair, cfg_role};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_cfg_reg[0] <= CFG_RESET;
+      bank_cfg_reg[1] <= CFG_RESET;
+      last_bank_reg   <= 1'b0;
+    end else if (cfg_apply) begin
+      bank_cfg_reg[~last_bank_reg] <= shadow;
+      last_bank_reg                <= ~last_bank_reg;
+    end
+  end
 
   // =========================================================================
   // Stage A: frame ends and times
   // =========================================================================
   reg [S-1:0] a_op_reg;
   reg [S-1:0] a_any_reg;
-  reg [S-1:0] a_new_reg;
   reg [NW-1:0] a_time_reg[0:S-1];
   reg [LW-1:0] a_first_reg[0:S-1];
   reg [1:0] a_port_reg[0:S-1];
@@ -94,9 +93,7 @@ module isl_corr_intake (
   reg [NW-1:0] a_wm_time_reg;
 
   integer s;
-  reg [S-1:0] a_reach;
-  reg a_wm_reach;
-  reg a_wm_new_reg;
+  reg [S-1:0] a_bank_reg;
 
   // Slot fields
   wire [EW-1:0] ev[0:S-1];
@@ -117,13 +114,6 @@ module isl_corr_intake (
     end
   endgenerate
 
-  always @* begin
-    for (s = 0; s < S; s = s + 1) begin
-      a_reach[s] = pending_reg && s_ev_valid[s] && ev_ns[s] >= key_reg;
-    end
-    a_wm_reach = pending_reg && s_wm_valid && s_wm_time[`ISL_TIME_W-1:`ISL_FRAC_W] >= key_reg;
-  end
-
   always @(posedge clk) begin
     for (s = 0; s < S; s = s + 1) begin
       a_time_reg[s]   <= ev_ns[s];
@@ -131,6 +121,7 @@ module isl_corr_intake (
       a_port_reg[s]   <= ev[s][`ISL_EV_PORT];
       a_sig_reg[s]    <= ev_ph[s][`ISL_PH_SIG];
       a_seqkey_reg[s] <= {ev_ph[s][`ISL_PH_HANDLE], ev_ph[s][`ISL_PH_RSEQ]};
+      a_bank_reg[s]   <= ev[s][`ISL_EV_BANK];
     end
     a_wm_time_reg <= s_wm_time[`ISL_TIME_W-1:`ISL_FRAC_W];
   end
@@ -139,25 +130,13 @@ module isl_corr_intake (
     if (!rst_n) begin
       a_op_reg     <= {S{1'b0}};
       a_any_reg    <= {S{1'b0}};
-      a_new_reg    <= {S{1'b0}};
       a_seq_ok_reg <= {S{1'b0}};
       a_sig_ok_reg <= {S{1'b0}};
       a_wm_reg     <= 1'b0;
-      a_wm_new_reg <= 1'b0;
-      pending_reg  <= 1'b1;
-      key_reg      <= {NW{1'b0}};
     end else begin
-      if (cfg_apply) begin
-        pending_reg <= 1'b1;
-        key_reg     <= cfg_key;
-      end else if (a_reach != {S{1'b0}} || a_wm_reach) begin
-        pending_reg <= 1'b0;
-      end
-      a_wm_new_reg <= a_wm_reach;
       for (s = 0; s < S; s = s + 1) begin
         a_any_reg[s] <= s_ev_valid[s];
         a_op_reg[s] <= ev_frame[s];
-        a_new_reg[s] <= a_reach[s];
         a_seq_ok_reg[s] <= ev_ph[s][`ISL_PH_HIT] && ev_ph[s][`ISL_CKEY_RTAG];
         a_sig_ok_reg[s] <= ev_ph[s][`ISL_PH_SIG_VALID];
       end
@@ -180,51 +159,22 @@ module isl_corr_intake (
   reg [      1:0] b_role;
   reg             b_pair_id;
   reg             b_usable;
-  reg             adopt;
 
   always @* begin
-    adopt = a_wm_new_reg;
     for (s = 0; s < S; s = s + 1) begin
-      b_cfg = a_new_reg[s] ? applied_b_reg : active_reg;
+      b_cfg = bank_cfg_reg[a_bank_reg[s]];
       b_role = b_cfg[2*a_port_reg[s]+:2];
       b_pair_id = b_cfg[{6'd2, a_port_reg[s]}];
       b_usable  = a_op_reg[s] && b_cfg[12+b_pair_id] && b_cfg[14+b_pair_id] &&
           (b_role == `ISL_CORR_ROLE_INGRESS || b_role == `ISL_CORR_ROLE_EGRESS);
       b_method[s] = b_cfg[16+b_pair_id];
       b_pair[s] = b_pair_id;
-      b_gen[s] = a_new_reg[s] ? ~gen_reg : gen_reg;
+      b_gen[s] = a_bank_reg[s];
       b_two[s] = &b_cfg[13:12];
       b_kind[s] = (b_role == `ISL_CORR_ROLE_INGRESS) ? `ISL_CORR_KIND_INSERT : `ISL_CORR_KIND_LOOKUP;
       b_op[s] = b_usable && (b_method[s] ? a_sig_ok_reg[s] : a_seq_ok_reg[s]);
       b_skip[s] = b_usable && !b_op[s];
       b_key[s] = b_method[s] ? a_sig_reg[s] : {36'd0, a_seqkey_reg[s]};
-      if (a_new_reg[s]) begin
-        adopt = 1'b1;
-      end
-    end
-  end
-
-  // -------------------------------------------------------------------------
-  // Adoption
-  // -------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      applied_reg   <= CFG_RESET;
-      applied_b_reg <= CFG_RESET;
-      active_reg    <= CFG_RESET;
-      gen_reg       <= 1'b0;
-      bank_reg[0]   <= {SET_RESET, SET_RESET};
-      bank_reg[1]   <= {SET_RESET, SET_RESET};
-    end else begin
-      applied_b_reg <= applied_reg;
-      if (cfg_apply) begin
-        applied_reg <= shadow;
-      end
-      if (adopt) begin
-        active_reg         <= applied_b_reg;
-        gen_reg            <= ~gen_reg;
-        bank_reg[~gen_reg] <= applied_b_reg[CFG_W-1:CFG_W-2*SW];
-      end
     end
   end
 
@@ -375,10 +325,13 @@ module isl_corr_intake (
   // =========================================================================
   // Outputs
   // =========================================================================
-  assign ap_set    = applied_reg[CFG_W-1:CFG_W-2*SW];
-  assign ap_method = applied_reg[17:16];
-  assign ap_enable = applied_reg[15:14];
-  assign cur_gen   = gen_reg;
-  assign gen_set   = {bank_reg[1], bank_reg[0]};
+  wire [CFG_W-1:0] applied = bank_cfg_reg[last_bank_reg];
+  wire unused_applied = &{1'b0, applied[13:0]};
+
+  assign ap_set    = applied[CFG_W-1:CFG_W-2*SW];
+  assign ap_method = applied[17:16];
+  assign ap_enable = applied[15:14];
+  assign cur_gen   = last_bank_reg;
+  assign gen_set   = {bank_cfg_reg[1][CFG_W-1:CFG_W-2*SW], bank_cfg_reg[0][CFG_W-1:CFG_W-2*SW]};
 
 endmodule

@@ -72,7 +72,8 @@ module isl_event_builder #(
   localparam E_CHK = 8;  // 9:8
   localparam E_KIND = 12;  // 12:10
   localparam E_LEN = 26;  // 26:13
-  localparam E_W = 27;
+  localparam E_BANK = 27;
+  localparam E_W = 28;
 
   function [OW-1:0] oct_step;
     input [2:0] oct;
@@ -175,7 +176,8 @@ module isl_event_builder #(
         in_ctrl[`ISL_RXS_UNLOCKED],
         in_ctrl[`ISL_RXS_BAD_PRE],
         in_ctrl[`ISL_RXS_FRAG_BREAK],
-        4'd0
+        3'd0,
+        in_entry_reg[`ISL_RXE_BANK]
       };
       s_entry = 1'b1;
       s_code = in_ctrl[`ISL_RXS_CODE_ERR];
@@ -199,6 +201,7 @@ module isl_event_builder #(
         open_next = 1'b0;
         s_end = 1'b1;
         s_info = {
+          start_reg[0],
           in_ctrl[`ISL_RXD_LEN],
           start_reg[10:8],
           in_ctrl[`ISL_RXD_CHK],
@@ -214,9 +217,11 @@ module isl_event_builder #(
     // Truncation, the same rule as the record builder
     if (!in_valid_reg && open_reg && (in_src_reset_reg || idle_reg >= IDLE_LIMIT)) begin
       open_next = 1'b0;
-      s_end     = 1'b1;
-      s_base    = last_off_reg;
-      s_info    = {octets_reg, start_reg[10:8], `ISL_CHK_NONE, start_reg[7:4], 3'd0, 1'b1};
+      s_end = 1'b1;
+      s_base = last_off_reg;
+      s_info = {
+        start_reg[0], octets_reg, start_reg[10:8], `ISL_CHK_NONE, start_reg[7:4], 3'd0, 1'b1
+      };
     end
 
     if (!in_valid_reg && open_reg && idle_reg != {IDLE_W{1'b1}}) begin
@@ -437,6 +442,7 @@ module isl_event_builder #(
     end_part[`ISL_EV_BAD_PRE]     = c_info[E_BPRE];
     end_part[`ISL_EV_TRUNC]       = c_info[E_TRUNC];
     end_part[`ISL_EV_UNLOCKED]    = c_info[E_UNLK];
+    end_part[`ISL_EV_BANK]        = c_info[E_BANK];
   end
 
   reg                  d_has_reg;
@@ -478,7 +484,7 @@ module isl_event_builder #(
   // =========================================================================
   wire [`ISL_PG_W:0] pg_now = pg_line_reg[ANL];
   wire [`ISL_PT_W:0] pt_now = pt_line_reg[ANL];
-  wire unused = &{1'b0, in_ctrl[41:28], pt_now[`ISL_PT_RSV], in_entry_reg[`ISL_RXE_TAG]};
+  wire unused = &{1'b0, in_ctrl[41:28], pt_now[`ISL_PT_RSV], in_entry_reg[`ISL_RXE_STALE]};
   wire pt_frame_end = pt_now[`ISL_PT_W] & pt_now[`ISL_PT_FRAME_END];
   reg [`ISL_EV_W-1:0] end_event;
   reg [`ISL_EV_W-1:0] entry_event;

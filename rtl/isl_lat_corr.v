@@ -29,7 +29,6 @@ module isl_lat_corr (
     input wire [     `ISL_PORTS-1:0] cfg_pair,
     input wire [`ISL_CORR_PAIRS-1:0] cfg_pair_valid,
     input wire                       cfg_apply,
-    input wire [      `ISL_NS_W-1:0] cfg_key,
 
     // Statistics snapshot
     input wire                 snap_valid,
@@ -72,7 +71,6 @@ module isl_lat_corr (
       .cfg_pair      (cfg_pair),
       .cfg_pair_valid(cfg_pair_valid),
       .cfg_apply     (cfg_apply),
-      .cfg_key       (cfg_key),
       .sh_enable     (sh_enable),
       .sh_method     (sh_method),
       .sh_set        (sh_set),

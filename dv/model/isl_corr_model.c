@@ -47,7 +47,7 @@ static int        role[PORTS];
 static int        role_pair[PORTS];
 static pair_cfg_t cfg[PAIRS];
 
-/* Settings taken by an apply and adopted from its key on (section 22.7) */
+/* Settings taken by an apply and in force from its key on (section 22.7) */
 #define APPLIES 16
 
 typedef struct {
@@ -103,9 +103,9 @@ static void load_settings(const settings_t *from)
     memcpy(cfg, from->cfg, sizeof cfg);
 }
 
-/* The roles and pair settings given so far, adopted by the first event whose
-   time in ns is at or above the key. Without any apply the settings given
-   hold for the whole run. */
+/* The roles and pair settings given so far, in force for every frame end whose
+   mPacket's first data octet is at or above the key in ns. Without any apply
+   the settings given hold for the whole run. */
 void isl_corr_apply(long long key_ns)
 {
     if (applied_total == APPLIES) {
@@ -337,7 +337,6 @@ static void operate(const isl_frame_t *f)
 int isl_corr_run(double end_ns)
 {
     int operations = 0;
-    int adopted = 0;
     settings_t given;
     memset(table, 0, sizeof table);
     memset(count, 0, sizeof count);
@@ -355,8 +354,13 @@ int isl_corr_run(double end_ns)
     for (int i = 0; i < isl_lane_count(); i++) {
         const isl_frame_t *f = isl_frame_at(isl_lane_at(i));
         int pair;
-        while (adopted < applied_total && floor(f->last_ns) >= applied[adopted].key_ns)
-            load_settings(&applied[adopted++]);
+        /* Each frame end is judged wholly under the apply that its mPacket's
+           START took in the receiver (section 22.7) */
+        if (applied_total) {
+            int k = applied_total;
+            while (k > 0 && floor(f->first_ns) < applied[k - 1].key_ns) k--;
+            load_settings(k ? &applied[k - 1] : &reset_settings);
+        }
         pair = role_pair[f->port];
         if (!f->frame_end || f->check != ISL_CHECK_FCS) continue;
         if (role[f->port] != 1 && role[f->port] != 2) continue;

@@ -403,7 +403,8 @@
 `define ISL_EV_PH            390:239
 `define ISL_EV_PG            462:391
 `define ISL_EV_PT_KINDS      470:463
-`define ISL_EV_END_RSV       479:471
+`define ISL_EV_BANK          471
+`define ISL_EV_END_RSV       479:472
 
 // -----------------------------------------------------------------------------
 // AXI

@@ -37,7 +37,6 @@ module tb;
   reg  [  3:0] cfg_pair;
   reg  [  1:0] cfg_pair_valid;
   reg          cfg_apply;
-  reg  [ 63:0] cfg_key;
   reg          snap_valid;
   reg  [ 63:0] snap_key;
   reg  [ 79:0] core_time;
@@ -60,7 +59,6 @@ module tb;
       .cfg_pair      (cfg_pair),
       .cfg_pair_valid(cfg_pair_valid),
       .cfg_apply     (cfg_apply),
-      .cfg_key       (cfg_key),
       .snap_valid    (snap_valid),
       .snap_key      (snap_key)
   );
@@ -147,11 +145,17 @@ module tb;
   typedef struct {
     cfg_t            cfg;
     longint unsigned key;
+    bit              bank;
   } apply_t;
 
   cfg_t  m_shadow;
   cfg_t  m_active;
   apply_t m_waiting[$];
+  // The testbench stands in for the receivers: an apply is in force for the
+  // events from its key on, and they name the bank it filled. Every apply
+  // fills the bank that the one before it did not.
+  bit    m_active_bank;
+  bit    m_last_bank;
   ent_t  m_tab[2][2][128][4];
   int    m_count[2];
   longint unsigned m_cnt[2][`ISL_CORR_CNT_N];
@@ -179,8 +183,9 @@ module tb;
     m_shadow.pair = 0;
     m_shadow.pv = 0;
     m_active = m_shadow;
+    m_active_bank = 0;
+    m_last_bank = 0;
     m_waiting.delete();
-    m_waiting.push_back('{m_shadow, 0});
     foreach (m_tab[l, b, r, w]) m_tab[l][b][r][w].valid = 0;
     m_count[0] = 0;
     m_count[1] = 0;
@@ -242,6 +247,15 @@ module tb;
     end
   endfunction
 
+  // Applies wait in order, each in force from its key on
+  function automatic void model_in_force(input longint unsigned ns);
+    while (m_waiting.size() > 0 && ns >= m_waiting[0].key) begin
+      m_active = m_waiting[0].cfg;
+      m_active_bank = m_waiting[0].bank;
+      void'(m_waiting.pop_front());
+    end
+  endfunction
+
   // One event of the stream, in stream order
   function automatic void model_event(input ev_t e);
     int role, lane, row0, row1, pr;
@@ -250,8 +264,7 @@ module tb;
     bit [23:0] tick;
     bit [47:0] first48;
     longint unsigned ns = e.t >> 16;
-    // Applies not yet adopted wait in order, each for an event at or above its key
-    while (m_waiting.size() > 0 && ns >= m_waiting[0].key) m_active = m_waiting.pop_front().cfg;
+    model_in_force(ns);
     if (!(e.is_end && e.frame_end && e.good)) return;
     role = m_active.role[2*e.port+:2];
     pr = m_active.pair[e.port];
@@ -381,11 +394,12 @@ module tb;
         // No event in the apply cycle, so the model's cut is exact
         apply_req = 0;
         cfg_apply <= 1;
-        cfg_key   <= apply_key;
         cfg_role  <= m_shadow.role;
         cfg_pair  <= m_shadow.pair;
         cfg_pair_valid <= m_shadow.pv;
-        m_waiting.push_back('{m_shadow, apply_key});
+        model_in_force(vnow >> 16);
+        m_last_bank = !m_last_bank;
+        m_waiting.push_back('{m_shadow, apply_key, m_last_bank});
       end else begin
         while (evq.size() > 0 && evq[0].t <= vnow && !used[evq[0].port]) begin
           used[evq[0].port] = 1;
@@ -400,8 +414,12 @@ module tb;
       end
       s_ev_valid <= 0;
       for (int k = 0; k < picked.size(); k++) begin
+        bit [EW-1:0] d;
+        model_in_force(picked[k].t >> 16);
+        d = encode(picked[k]);
+        d[`ISL_EV_BANK] = m_active_bank;
         s_ev_valid[k] <= 1;
-        s_ev_data[k*EW+:EW] <= encode(picked[k]);
+        s_ev_data[k*EW+:EW] <= d;
         model_event(picked[k]);
       end
       if (picked.size() > max_per_cycle) max_per_cycle = picked.size();
@@ -610,7 +628,6 @@ module tb;
     cfg_pair = 0;
     cfg_pair_valid = 0;
     cfg_apply = 0;
-    cfg_key = 0;
     snap_valid = 0;
     snap_key = 0;
     core_time = 0;
@@ -836,6 +853,9 @@ module tb;
     // the second key must still be paired under the first apply.
     quiet_apply();
 
+    // An apply that changes the method of pair 0 with copies in flight
+    method_apply();
+
     // Overload of the lane queues. The table model does not follow dropped
     // operations, so these bursts run last and are checked by conservation.
     overload_burst("one pair on four ports", 8'b01_01_01_01, 4'b0000, 2'b01, 40);
@@ -933,7 +953,7 @@ module tb;
   endtask
 
   // =========================================================================
-  // Apply adopted without frames
+  // Apply in force from its key with no frame at the key
   // =========================================================================
   task automatic quiet_apply();
     localparam longint LATENCY = 3192;
@@ -986,6 +1006,64 @@ module tb;
     repeat (1500) @(posedge clk);
     model_scrub_all(vnow >> 16);
     compare_all("quiet apply", 0);
+  endtask
+
+  // =========================================================================
+  // Method changed by an apply with frames in flight
+  // =========================================================================
+  // Every frame end is judged under its own apply, so a frame taken before the
+  // key under sequence keys finds no copy taken after it under signatures,
+  // while frames wholly on one side of the key pair as usual.
+  task automatic method_apply();
+    localparam longint LATENCY = 3192;
+    localparam longint SPACING = 60;
+    longint unsigned key;
+    longint unsigned at;
+    longint unsigned start_hits;
+    longint unsigned start_misses;
+    ev_t             e;
+
+    m_shadow.role = 8'b10_01_10_01;
+    m_shadow.pair = 4'b1100;
+    m_shadow.pv = 2'b11;
+    set_pair(0, 1, 0, 40, 48'd0, 12);
+    set_pair(1, 1, 1, 40, 48'd0, 12);
+    apply(vnow >> 16);
+    drain(4000);
+
+    key = (vnow >> 16) + 12000;
+    set_pair(0, 1, 1, 40, 48'd0, 12);
+    apply(key);
+    start_hits = m_cnt[0][`ISL_CORR_CNT_HITS];
+    start_misses = m_cnt[0][`ISL_CORR_CNT_MISSES];
+
+    for (int n = 0; n < 150; n++) begin
+      at = key - 6000 + SPACING * n;
+      e = frame_end(0, (at + 50) * NS, at * NS);
+      e.handle = 6;
+      e.rseq = n;
+      e.sig = 64'hBEEF_0000_0000_0000 + n;
+      evq.push_back(e);
+      e.port = 1;
+      e.t = (at + LATENCY + 50) * NS;
+      e.first = (at + LATENCY) * NS;
+      evq.push_back(e);
+    end
+    evq.sort(x) with ({x.t, x.port});
+    drain(100);
+
+    checks++;
+    if (m_cnt[0][`ISL_CORR_CNT_HITS] - start_hits < 40 ||
+        m_cnt[0][`ISL_CORR_CNT_MISSES] - start_misses < 20)
+      fail($sformatf("method apply: the model pairs %0d frames and misses %0d, too few of either",
+                     m_cnt[0][`ISL_CORR_CNT_HITS] - start_hits,
+                     m_cnt[0][`ISL_CORR_CNT_MISSES] - start_misses));
+    $display("INFO method apply: pair 0 %0d frames paired, %0d frame ends missed",
+             m_cnt[0][`ISL_CORR_CNT_HITS] - start_hits, m_cnt[0][`ISL_CORR_CNT_MISSES] - start_misses);
+    vnow = vnow + 200_000 * NS;
+    repeat (1500) @(posedge clk);
+    model_scrub_all(vnow >> 16);
+    compare_all("method apply", 0);
   endtask
 
   function automatic int cnt_offset(input int p, input int counter);
