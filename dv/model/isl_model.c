@@ -134,6 +134,11 @@ typedef struct {
     int       resuming;     /* resumes the open preemptable frame */
     int       frame_tc;     /* class of that frame */
 
+    /* next to an apply's key, under either apply */
+    int       band;
+    double    band_mono_ns; /* first-octet time under the new apply */
+    int       band_caplen;
+
     long      seq_index;
     double    start_fs;
     double    end_fs;
@@ -293,6 +298,10 @@ static long             markers_timed;
 /* run-time modes */
 static pending_cfg_t    pending_cfg[PORTS];
 static long             adoptions;
+static int              adopt_at_key;
+static int              band_new_seen[PORTS];
+static long             band_old;
+static long             band_new;
 static trigger_expect_t trigger_expect[16];
 static int              trigger_expects;
 static long             triggers_seen;
@@ -423,6 +432,9 @@ void isl_model_init(int verbosity)
     markers_timed = 0;
     memset(pending_cfg, 0, sizeof pending_cfg);
     adoptions = 0;
+    adopt_at_key = 0;
+    memset(band_new_seen, 0, sizeof band_new_seen);
+    band_old = band_new = 0;
     trigger_expects = 0;
     triggers_seen = stops_seen = stop_counted = 0;
     stop_counting = 0;
@@ -890,6 +902,26 @@ void isl_model_port_latcomp_at(int port, long long latcomp_fs)
     pending_cfg[port].latcomp_ns = (double)latcomp_fs / 1e6;
 }
 
+/* Adoption at the key. Every mPacket and line event runs under exactly one
+   apply, and an apply is in force from its key whether or not an mPacket
+   arrives. An mPacket whose time is at or above the key under one latency
+   compensation and below it under the other may run under either apply, so
+   its record is matched against both. The margin covers the servo error. */
+#define ADOPT_BAND_MARGIN_NS 5.0
+
+void isl_model_adopt_at_key(int enable) { adopt_at_key = enable; }
+
+static int in_band(int port, double wire_ns)
+{
+    pending_cfg_t *c = &pending_cfg[port];
+    double t_old = wire_ns - port_state[port].latcomp_ns + calibration_ns;
+    double t_new = wire_ns - c->latcomp_ns + calibration_ns;
+    double low = t_old < t_new ? t_old : t_new;
+    double high = t_old < t_new ? t_new : t_old;
+    if (!adopt_at_key || !c->valid) return 0;
+    return high >= c->key_ns - ADOPT_BAND_MARGIN_NS && low < c->key_ns + ADOPT_BAND_MARGIN_NS;
+}
+
 /* The key is compared with the time compensated by the pending apply's own
    latency compensation */
 static void adopt_pending(int port, double wire_ns)
@@ -897,6 +929,11 @@ static void adopt_pending(int port, double wire_ns)
     pending_cfg_t *c = &pending_cfg[port];
     double t = wire_ns - c->latcomp_ns + calibration_ns;
     if (!c->valid) return;
+    if (adopt_at_key) {
+        double t_old = wire_ns - port_state[port].latcomp_ns + calibration_ns;
+        if (t >= c->key_ns && t_old >= c->key_ns) adopt_now(port, t);
+        return;
+    }
     if (t > c->key_ns - ADOPT_GUARD_BEFORE_NS && t < c->key_ns + ADOPT_GUARD_AFTER_NS)
         fail("port %d: mPacket at %.3f ns inside the guard of activation key %.3f ns", port, t,
              c->key_ns);
@@ -950,11 +987,17 @@ static void decode_mpacket(void)
     double wire_ns = mono_of_fs(burst_first_fs + 8.0 * burst_slot_fs);
     double first_ns;
     exp_rec_t *rec;
+    int band;
 
     if (start_discarded(burst_port)) return;
-    adopt_pending(burst_port, wire_ns);
+    band = in_band(burst_port, wire_ns);
+    if (!band) adopt_pending(burst_port, wire_ns);
     first_ns = wire_ns - ps->latcomp_ns;
     rec = new_record(burst_port, REC_FRAME, first_ns);
+    if (band) {
+        rec->band = 1;
+        rec->band_mono_ns = wire_ns - pending_cfg[burst_port].latcomp_ns;
+    }
     int preamble_octets = 6;
     int data_len = 0;
     int ended = 0;
@@ -1027,6 +1070,10 @@ static void decode_mpacket(void)
     rec->trunc = !ended;
     rec->wirelen = data_len;
     rec->caplen = data_len < ps->snap ? data_len : ps->snap;
+    if (rec->band) {
+        int snap = pending_cfg[burst_port].snap;
+        rec->band_caplen = data_len < snap ? data_len : snap;
+    }
     rec->data = data;
     rec->runt = data_len < 64;
 
@@ -1097,7 +1144,8 @@ static void decode_line_event(void)
     /* The event is compensated with, and reported under, the apply its own
        time selects. A port reset leaves the port disabled until the word in
        force is delivered again, soon after the release. */
-    adopt_pending_line(burst_port, mono_of_fs(burst_first_fs));
+    if (adopt_at_key) adopt_pending(burst_port, mono_of_fs(burst_first_fs));
+    else adopt_pending_line(burst_port, mono_of_fs(burst_first_fs));
     if (!ps->adopted && ps->resets && burst_first_fs > release_fs &&
         burst_first_fs < release_fs + ADOPT_DELIVERY_NS * 1e6) {
         replay = 1;
@@ -1552,6 +1600,30 @@ static int wirelen_matches(const rec_head_t *h, const exp_rec_t *rec)
            FIELD(record_word[2], 13, 0) == rec->wirelen;
 }
 
+/* A record in the band of an apply runs wholly under the apply its time
+   shows, and once one has run under the new apply no later one runs under
+   the old */
+static void take_band(exp_rec_t *rec, int new_apply)
+{
+    checks++;
+    if (new_apply) {
+        rec->mono_ns = rec->band_mono_ns;
+        rec->epoch = epoch_of(rec->mono_ns);
+        rec->linear_ns = linear_of(rec->mono_ns);
+        rec->caplen = rec->band_caplen;
+        band_new_seen[rec->port] = 1;
+        band_new++;
+    } else {
+        band_old++;
+        if (band_new_seen[rec->port])
+            fail("port %d record at %.3f ns: stamped under the old apply after an earlier "
+                 "mPacket ran under the new one", rec->port, rec->mono_ns);
+    }
+    if (verbose)
+        printf("MODEL port %d mPacket at %.3f ns next to the key runs under the %s apply\n",
+               rec->port, rec->mono_ns, new_apply ? "new" : "old");
+}
+
 /* The port's next expected record that this one can be, skipping what was lost */
 static exp_rec_t *match_record(const rec_head_t *h)
 {
@@ -1609,6 +1681,22 @@ static exp_rec_t *match_record(const rec_head_t *h)
             continue;
         }
         expected = expected_linear(rec, h->epoch, &epoch);
+        if (rec->band && rec->type == h->type) {
+            exp_rec_t alt = *rec;
+            double alt_expected;
+            int alt_epoch;
+            alt.mono_ns = rec->band_mono_ns;
+            alt_expected = expected_linear(&alt, h->epoch, &alt_epoch);
+            if ((alt_epoch & 15) == (h->epoch & 15) && fabs(seen - alt_expected) <= window &&
+                fabs(seen - expected) > window && content_matches(h, rec)) {
+                take_band(rec, 1);
+                q->head++;
+                return rec;
+            }
+            if (fabs(seen - expected) <= window && (epoch & 15) == (h->epoch & 15) &&
+                content_matches(h, rec))
+                take_band(rec, 0);
+        }
         if (rec->type == h->type && (epoch & 15) == (h->epoch & 15) &&
             fabs(seen - expected) <= window && content_matches(h, rec)) {
             q->head++;
@@ -1805,6 +1893,9 @@ int isl_model_mode_check(void)
     if (stop_counting) fail("a triggered stop never wrote its STOPPED record");
     printf("MEASURE model: %ld configuration adoptions, %ld TRIGGER and %ld STOPPED records\n",
            adoptions, triggers_seen, stops_seen);
+    if (adopt_at_key)
+        printf("MEASURE model: %ld mPackets next to a key ran under the old apply, %ld under "
+               "the new\n", band_old, band_new);
     return errors - before;
 }
 
@@ -2179,6 +2270,8 @@ double isl_model_stat(int which)
     case 24: return (double)analysis_skipped;
     case 25: return (double)without_data_seen;
     case 26: return (double)discarded_seen;
+    case 27: return (double)band_old;
+    case 28: return (double)band_new;
     default: return 0.0;
     }
 }
@@ -2358,6 +2451,53 @@ int isl_model_selftest(void)
     feed_record(word, 4 + ((queue[3].rec[0].caplen + 7) >> 3));
     quiet = 0;
     self_expect(errors == errors_before + 2, "wrong wire length and order are reported");
+
+    /* An mPacket between an apply's key and the key plus its new latency
+       compensation, on ports 0 to 2: the whole record under the new apply
+       passes, time and snap length of different applies fail */
+    isl_model_init(0);
+    isl_model_time_origin(0.0, 1.0);
+    isl_model_tolerance(0.5, 0.0);
+    isl_model_adopt_at_key(1);
+    crc = crc32(0L, frame, 296);
+    for (i = 0; i < 3; i++) {
+        self_burst(i, 1.0e9 + 1.0e6 * i, KIND_EXPRESS, 0, 0, frame, 296, (uint32_t)crc);
+        isl_model_port_config_at(i, 0, 224, 0, 0, parse_cfg[i].sid_method, 2000.0);
+        isl_model_port_latcomp_at(i, 150000000LL);
+        self_burst(i, 2.05e9 + 1.0e6 * i, KIND_EXPRESS, 0, 0, frame, 296, (uint32_t)crc);
+        self_burst(i, 3.0e9 + 1.0e6 * i, KIND_EXPRESS, 0, 0, frame, 296, (uint32_t)crc);
+    }
+    self_expect(queue[0].rec[1].band && !queue[0].rec[0].band && !queue[0].rec[2].band &&
+                    queue[0].rec[2].caplen == 224 && queue[0].rec[1].caplen == 128,
+                "mPackets around the key");
+    for (i = 0; i < 3; i++) feed_record(word, encode_record(&queue[i].rec[0], word));
+    errors_before = errors;
+    {
+        exp_rec_t band = queue[0].rec[1];
+        band.mono_ns = band.band_mono_ns;
+        band.linear_ns = linear_of(band.mono_ns);
+        band.caplen = band.band_caplen;
+        feed_record(word, encode_record(&band, word));
+    }
+    self_expect(errors == errors_before && band_new == 1, "record wholly under the new apply");
+    quiet = 1;
+    {
+        exp_rec_t band = queue[2].rec[1];
+        band.mono_ns = band.band_mono_ns;
+        band.linear_ns = linear_of(band.mono_ns);
+        feed_record(word, encode_record(&band, word));
+    }
+    self_expect(errors > errors_before && band_new == 2,
+                "new time with the old snap length is reported");
+    errors_before = errors;
+    {
+        exp_rec_t band = queue[1].rec[1];
+        band.caplen = band.band_caplen;
+        feed_record(word, encode_record(&band, word));
+    }
+    quiet = 0;
+    self_expect(errors > errors_before && band_old == 1,
+                "old time with the new snap length is reported");
 
     isl_model_init(0);
     return selftest_failures;

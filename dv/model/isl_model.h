@@ -68,6 +68,7 @@ long long isl_model_tracker_count(int port, int index);
 void     isl_model_port_config_at(int port, int preempt, int snap, int filter_en,
                                   int filter_mask, int sid_method, double key_ns);
 void     isl_model_port_latcomp_at(int port, long long latcomp_fs);
+void     isl_model_adopt_at_key(int enable);
 void     isl_model_key_frame_clear(void);
 void     isl_model_key_frame_octets(long long octets, int count);
 int      isl_model_key_of_frame(int port, int method, long long *key_lo, long long *key_hi);
