@@ -549,6 +549,7 @@ module tb_top;
   longint          records_parsed;
   longint          record_octets;
   longint          frame_records;
+  int              line_records[PORTS];
   real             last_progress_fs;
 
   task automatic dma_setup(int units, int entries, int posted);
@@ -633,6 +634,7 @@ module tb_top;
         record_octets += length;
         last_record_ns = u_mem.read_word(base + offset + 8);
         if (kind == `ISL_REC_FRAME) frame_records++;
+        if (kind == `ISL_REC_LINE) line_records[word0[21:20]]++;
         if (count == 1 && expect_marker_first) begin
           check(kind == `ISL_REC_DROP && word0[31:28] == `ISL_DROP_DMA_ERROR,
                 $sformatf("first record after the restart is of type %0d source %0d", kind,
@@ -1360,6 +1362,34 @@ module tb_top;
     finish_test(1000);
   endtask
 
+  // Bits of PORT_CTRL outside its fields read as 0, in the shadow and in the
+  // applied view
+  task automatic test_port_ctrl_bits();
+    int unsigned fields = 32'h0000_0077;
+    int unsigned value;
+    default_clocks();
+    bring_up();
+    for (int p = 0; p < PORTS; p++) begin
+      reg_write(`SW_ISL_PORT_CTRL(p), 32'hFFFF_FFFF);
+      reg_read(`SW_ISL_PORT_CTRL(p), value);
+      check(value == fields, $sformatf("port %0d: PORT_CTRL reads %h after writing FFFFFFFF, expected %h",
+                                       p, value, fields));
+    end
+    do begin
+      repeat (200) @(posedge core_clk);
+      reg_read(`SW_ISL_APPLY_STATUS, value);
+    end while (value & `SW_ISL_APPLY_STATUS_BUSY);
+    reg_write(`SW_ISL_APPLY_CMD, `SW_ISL_APPLY_CMD_GO);
+    do reg_read(`SW_ISL_APPLY_STATUS, value); while (value & `SW_ISL_APPLY_STATUS_PENDING);
+    check(!(value & `SW_ISL_APPLY_STATUS_REFUSED), $sformatf("apply refused, APPLY_STATUS %h", value));
+    for (int p = 0; p < PORTS; p++) begin
+      reg_read(`SW_ISL_PORT_APPLIED_BASE(p) + `SW_ISL_PORT_CTRL_OFF, value);
+      check(value == fields, $sformatf("port %0d: applied PORT_CTRL reads %h, expected %h", p,
+                                       value, fields));
+    end
+    finish_test(8);
+  endtask
+
   // Records longer than a host buffer are dropped with a staging marker
   task automatic test_bigrec();
     default_clocks();
@@ -1616,6 +1646,31 @@ module tb_top;
     join
     drain();
     check(isl_model_stat(6) == 2, $sformatf("%0.0f step markers", isl_model_stat(6)));
+    check_no_drops();
+    finish_test(1000);
+  endtask
+
+  // A step whose offset change is 0 still starts a new epoch and places one
+  // time-step marker, with the four ports at line rate across it
+  task automatic test_step_zero();
+    real traffic_ns = 16000.0;
+    int unsigned value;
+    default_clocks();
+    bring_up();
+    wait_locked(60000.0);
+    fork
+      traffic_all(traffic_ns, 4'b1111);
+      begin
+        repeat (1000) @(posedge core_clk);
+        schedule_step(0, 3000.0);
+        wait_step_done();
+        reg_read(`SW_ISL_TB_STATUS, value);
+        check(((value & `SW_ISL_TB_STATUS_EPOCH_MASK) >> `SW_ISL_TB_STATUS_EPOCH_SHIFT) == 1,
+              $sformatf("time STATUS %h after a step of offset 0", value));
+      end
+    join
+    drain();
+    check(isl_model_stat(6) == 1, $sformatf("%0.0f step markers", isl_model_stat(6)));
     check_no_drops();
     finish_test(1000);
   endtask
@@ -2018,6 +2073,8 @@ module tb_top;
       "silent":       test_silent();
       "tie":          test_tie();
       "step":         test_step();
+      "step_zero":    test_step_zero();
+      "port_ctrl_bits": test_port_ctrl_bits();
       "bufends":      test_bufends();
       "timer":        test_timer();
       "closetable":   test_closetable();
@@ -2035,6 +2092,8 @@ module tb_top;
       "modes":        test_modes();
       "adopt_pending": test_adopt_pending();
       "adopt_restart": test_adopt_restart();
+      "line_idle":    test_line_idle();
+      "adopt_split":  test_adopt_split();
       "dropend":      test_dropend();
       "dropmix":      test_dropmix();
       "dropwire":     test_dropwire();

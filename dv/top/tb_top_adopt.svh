@@ -160,3 +160,119 @@
     check(frame_records == 3, $sformatf("%0d frame records, expected 3", frame_records));
     finish_test(60);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Applies in force at their key
+  // ---------------------------------------------------------------------------
+  import "DPI-C" function void isl_model_adopt_at_key(int enable);
+
+  localparam int SPLIT_LENGTH  = 300;
+  localparam int SPLIT_SNAP    = 224;
+  localparam int SPLIT_BEFORE  = 12;
+  localparam int SPLIT_AFTER   = 12;
+  localparam real SPLIT_GAP_NS = 260.0;
+
+  // Ten line-event runs on every port, apart by idle words
+  task automatic line_runs(int batch);
+    bit [23:0] os_data[3] = '{24'h010000, 24'h020000, 24'h5A0F33};
+    for (int n = 0; n < 10; n++)
+      for (int p = 0; p < PORTS; p++) begin
+        if ((n + batch) % 4 == 3) compose_error_run(8 * (1 + n % 3));
+        else compose_ordered_set(os_data[(n + batch) % 4], 2 * (1 + n % 2));
+        send_line(p);
+        while (pcs_backlog(p) > 2) @(posedge core_clk);
+      end
+  endtask
+
+  // Every port is enabled by the apply of the bring-up and then takes no
+  // mPacket. Its line events follow the apply's key by microseconds, so each
+  // run is reported, compensated by the port's LATCOMP. The first batch
+  // comes 1,000 cycles after the apply and the second once the ports lock.
+  task automatic test_line_idle();
+    default_clocks();
+    port_latcomp = '{32'h0000_8000, 32'h0032_0000, 32'h0001_4000, 32'h0000_0000};
+    unlocked_allowed = 1;
+    bring_up();
+    isl_model_adopt_at_key(1);
+    repeat (1000) @(posedge core_clk);
+    line_runs(0);
+    wait_locked(60000.0);
+    line_runs(1);
+    repeat (2000) @(posedge core_clk);
+    for (int p = 0; p < PORTS; p++) void'(send_express(p, 64 + p));
+    drain();
+    for (int p = 0; p < PORTS; p++)
+      check(line_records[p] == 20, $sformatf("port %0d: %0d LINE records for 20 line-event runs",
+                                             p, line_records[p]));
+    check(frame_records == PORTS, $sformatf("%0d frame records, expected %0d", frame_records,
+                                            PORTS));
+    finish_test(100);
+  endtask
+
+  // A timed apply raises every port's LATCOMP from 0 and its snap length from
+  // 128 to 224, with mPackets of 300 octets across the key. One mPacket of
+  // each port starts between the key and the key plus its new LATCOMP and
+  // may run under either apply, but under one only. Those clear of that span
+  // run under the apply their time gives.
+  task automatic test_adopt_split();
+    int unsigned split_latcomp[PORTS] = '{32'h0096_0000, 32'h0078_0000, 32'h005A_0000,
+                                         32'h003C_0000};
+    int unsigned value;
+    real key_ns;
+    longint key;
+    byte unsigned frame[];
+    default_clocks();
+    bring_up();
+    wait_locked(60000.0);
+    isl_model_adopt_at_key(1);
+    for (int p = 0; p < PORTS; p++) void'(send_express(p, SPLIT_LENGTH));
+    repeat (2000) @(posedge core_clk);
+
+    // Apply 12 to 15 us ahead, once the bring-up's apply has settled
+    do begin
+      repeat (200) @(posedge core_clk);
+      reg_read(`SW_ISL_APPLY_STATUS, value);
+    end while (value & `SW_ISL_APPLY_STATUS_BUSY);
+    key_ns = real'(longint'(mode_now_ns() + 12000.0 + real'($urandom_range(0, 3000))));
+    for (int p = 0; p < PORTS; p++) begin
+      isl_model_port_config_at(p, port_preempt[p], SPLIT_SNAP, 0, 0,
+                               `SW_ISL_PARSE_SID_RESET & `SW_ISL_PARSE_SID_METHOD_MASK, key_ns);
+      isl_model_port_latcomp_at(p, (longint'(split_latcomp[p]) * 1000000) >>> 16);
+      reg_write(`SW_ISL_PORT_SNAP_LEN(p), SPLIT_SNAP);
+      reg_write(`SW_ISL_PORT_LATCOMP(p), split_latcomp[p]);
+    end
+    reg_write(`SW_ISL_APPLY_NS, longint'(key_ns) % 1000000000);
+    reg_write(`SW_ISL_APPLY_SEC_LO, longint'(key_ns) / 1000000000);
+    reg_write(`SW_ISL_APPLY_SEC_HI, 0);
+    reg_write(`SW_ISL_APPLY_CMD, `SW_ISL_APPLY_CMD_GO | `SW_ISL_APPLY_CMD_AT_TIME);
+    do begin
+      repeat (50) @(posedge core_clk);
+      reg_read(`SW_ISL_APPLY_STATUS, value);
+    end while (value & `SW_ISL_APPLY_STATUS_PENDING);
+    check(!(value & `SW_ISL_APPLY_STATUS_REFUSED), $sformatf("apply refused, APPLY_STATUS %h", value));
+    reg_read(`SW_ISL_APPLY_KEY_LO, value);
+    key = value;
+    reg_read(`SW_ISL_APPLY_KEY_HI, value);
+    key |= longint'(value) << 32;
+    check(key == longint'(key_ns), $sformatf("APPLY_KEY %0d, activation time %0.0f ns", key, key_ns));
+    $display("INFO %s: key %0.0f ns", test_name, key_ns);
+
+    // mPackets 260 ns apart, so that a record stamped with the new LATCOMP
+    // never falls behind the one before it
+    for (int k = -SPLIT_BEFORE; k <= SPLIT_AFTER; k++)
+      for (int p = 0; p < PORTS; p++) begin
+        real first_ns = key_ns + real'(split_latcomp[p]) / 131072.0 + 3.0 * p + SPLIT_GAP_NS * k;
+        make_frame(SPLIT_LENGTH, frame);
+        send_express_at(p, core_release_fs + first_ns * 1.0e6, SPLIT_LENGTH, frame);
+      end
+    while (mode_now_ns() < key_ns + SPLIT_GAP_NS * SPLIT_AFTER + 2000.0)
+      repeat (100) @(posedge core_clk);
+    drain();
+    check(frame_records == PORTS * (2 + SPLIT_BEFORE + SPLIT_AFTER),
+          $sformatf("%0d frame records, expected %0d", frame_records,
+                    PORTS * (2 + SPLIT_BEFORE + SPLIT_AFTER)));
+    check(isl_model_stat(27) + isl_model_stat(28) == PORTS,
+          $sformatf("stimulus: %0.0f mPackets matched next to the key, %0d sent",
+                    isl_model_stat(27) + isl_model_stat(28), PORTS));
+    finish_test(100);
+  endtask

@@ -28,7 +28,8 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-dropstall test-top-axierr-markers test-top-hidden-start \
              test-top-reset-open \
              test-top-preempt-errors test-top-adopt-pending \
-             test-top-adopt-restart
+             test-top-adopt-restart test-top-step-zero test-top-port-ctrl-bits \
+             test-top-line-idle test-top-adopt-split
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -137,6 +138,18 @@ test-top-adopt-pending:
 
 test-top-adopt-restart:
 	$(call top_run,adopt_restart,35,+max_cycles=700000)
+
+test-top-step-zero:
+	$(call top_run,step_zero,36,)
+
+test-top-port-ctrl-bits:
+	$(call top_run,port_ctrl_bits,37,)
+
+test-top-line-idle:
+	$(call top_run,line_idle,38,)
+
+test-top-adopt-split:
+	$(call top_run,adopt_split,39,)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
