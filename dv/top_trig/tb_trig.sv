@@ -675,6 +675,7 @@ module tb_trig;
       "reset_core": test_reset_core();
       "step_fire": test_step_fire();
       "edge_increment": test_edge_increment();
+      "arm_idle":  test_arm_idle();
       default:     $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(100);

@@ -174,3 +174,78 @@
              test_name, exact_checked, cases[0][0], cases[0][1], cases[1][0], cases[1][1],
              cases[2][0], cases[2][1]);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Arm after an apply on idle ports
+  // ---------------------------------------------------------------------------
+  // The bring-up applies the sequencer at once and no port sends a frame, so
+  // no event follows the apply before the arm. Sequencer 0 must still count
+  // COUNT edges of trig_in[0] with the applied values and fire once, on the
+  // last of them.
+  task automatic test_arm_idle();
+    int unsigned count = $urandom_range(2, 5);
+    int unsigned delay = $urandom_range(100, 300);
+    longint stamp_cycle[$];
+    longint event_units;
+    longint fire;
+    longint expect_cycle;
+    longint edge_cycle;
+    int unsigned value;
+    seq_simple(0, CLASS_TIN, 4'h0, 4'h1, delay, 1, ON_TIME, "trigger input 0 after an idle apply",
+               count);
+    bring_up();
+    repeat (8000) @(posedge core_clk);
+    arm(4'h1);
+
+    // Edges about 1 us apart, each well inside its cycle
+    for (int i = 0; i < count + 2; i++) begin
+      repeat (390 + $urandom_range(0, 10)) @(posedge core_clk);
+      stamp_cycle.push_back(cycle_at(now_ns()));
+      #(real'($urandom_range(800, 1800)) * 1000.0);
+      trig_in[0] = 1'b1;
+      isl_trig_tin(4'h1, stamp_cycle[i] * PERIOD_NS);
+      tin_pulses[0]++;
+      $display("INFO %s: edge %0d in cycle %0d at %0.2f ns", test_name, i + 1, stamp_cycle[i],
+               now_ns());
+      repeat (3) @(posedge core_clk);
+      trig_in[0] = 1'b0;
+    end
+    wait_ns(2000.0);
+
+    // One firing, on edge COUNT, in the first cycle at or after its fire time
+    check(pulses[0].size() == 1, $sformatf("trig_out[0] rose %0d times for %0d edges at COUNT %0d",
+                                           pulses[0].size(), count + 2, count));
+    reg_read(TRG_FIRES, value);
+    check(value == 1, $sformatf("FIRES %0d, expected 1", value));
+    reg_read(seq_reg(0, QR_EVENT_LO), value);
+    event_units = longint'(value) * UNITS_PER_NS;
+    reg_read(seq_reg(0, QR_FIRE_FRAC), value);
+    event_units += longint'(value[15:0]);
+    if (event_units != origin_time(stamp_cycle[count-1]) &&
+        event_units != origin_time(stamp_cycle[count-1] + 1)) begin
+      error($sformatf("EVENT %0.5f ns, edge %0d lies in cycle %0d at %0.5f ns (section 18.3)",
+                      real'(event_units) / 65536.0, count, stamp_cycle[count-1],
+                      real'(origin_time(stamp_cycle[count-1])) / 65536.0));
+      event_units = origin_time(stamp_cycle[count-1]);
+    end
+    fire = event_units + longint'(delay) * UNITS_PER_NS;
+    expect_cycle = stamp_cycle[count-1];
+    while (origin_time(expect_cycle) < fire) expect_cycle++;
+    if (pulses[0].size() > 0) begin
+      edge_cycle = cycle_at(pulses[0][0].edge_ns);
+      exact_checked++;
+      check(edge_cycle == expect_cycle,
+            $sformatf("trig_out[0] rose in cycle %0d at %0.2f ns, edge %0d at %0.2f ns plus DELAY %0d is first reached in cycle %0d at %0.2f ns",
+                      edge_cycle, pulses[0][0].edge_ns, count, real'(event_units) / 65536.0,
+                      delay, expect_cycle,
+                      real'(origin_time(expect_cycle)) / 65536.0));
+    end
+    $display("MEASURE %s: COUNT %0d, DELAY %0d ns, %0d edges, %0d firings", test_name, count,
+             delay, count + 2, pulses[0].size());
+
+    // Lane records after the event place the TRIGGER record, and the close
+    // timer then hands the buffer to the host
+    for (int p = 0; p < PORTS; p++) void'(send_mpacket(p, express(64)));
+    wait_ns(8000.0);
+    settle_and_check(1);
+  endtask

@@ -18,7 +18,8 @@ TRIG_TESTS := test-trig-selftest test-trig-ontime test-trig-latency test-trig-mi
               test-trig-window test-trig-tin test-trig-late test-trig-step test-trig-step-gate \
               test-trig-stop \
               test-trig-stop-axierr test-trig-latcomp-lane test-trig-latcomp-marker \
-              test-trig-reset-core test-trig-step-fire test-trig-edge-increment
+              test-trig-reset-core test-trig-step-fire test-trig-edge-increment \
+              test-trig-arm-idle
 
 .PHONY: $(TRIG_TESTS) test-trig
 
@@ -75,3 +76,6 @@ test-trig-step-fire:
 
 test-trig-edge-increment:
 	$(call trig_run,edge_increment,45,)
+
+test-trig-arm-idle:
+	$(call trig_run,arm_idle,46,)
