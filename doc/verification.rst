@@ -357,6 +357,21 @@ Target                          What it checks                                  
                                 port 0, a start fragment 512 ns after the reset
                                 that is bad SMD under the word in use, and one
                                 after the key that is a start
+``test-top-line-idle``          ten line-event runs on each port 1,000 cycles       rule of adoption,
+                                after the apply of the bring-up and ten more once   line events
+                                the ports lock, with no mPacket before them, each
+                                a LINE record compensated by the port's LATCOMP
+``test-top-adopt-split``        a timed apply that raises LATCOMP to 60 to 150 ns   rule of adoption
+                                and the snap length to 224, with 300-octet
+                                mPackets 260 ns apart across the key, one of each
+                                port between the key and the key plus its new
+                                LATCOMP, every record's time and CAPLEN under one
+                                apply, the new one from the first that takes it
+``test-top-port-ctrl-bits``     0xFFFFFFFF written to every PORT_CTRL, which reads  register access
+                                0x77 in the shadow and the applied view
+``test-top-step-zero``          a step of offset 0 at the present time plus 3 us    DR-08
+                                with the four ports at line rate, EPOCH 1, one
+                                marker and no assertion
 ``test-top-dropmix``            line events every third word on four ports while    builder markers
                                 the host memory takes nothing for 50 us, so the     dropped in staging,
                                 builders drop and the packer drops their markers,   exactly once
@@ -469,6 +484,11 @@ Target                          What it checks
                                 to 0x2_8F5C and 0x2_8F5D units per cycle, where the fire
                                 time equals a cycle's time; every edge in the first cycle
                                 whose core time is at or after the fire time
+``test-trig-arm-idle``          a trigger input sequencer of COUNT 2 to 5 and DELAY 100 to
+                                300 ns applied at once with every port idle, armed 8,000
+                                cycles later, then COUNT + 2 edges 1 us apart, and one
+                                firing, on edge COUNT, in the first cycle at or after its
+                                fire time
 ==============================  =====================================================
 
 The following table lists the analysis tests of ``tb_anl``.
