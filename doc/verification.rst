@@ -358,9 +358,11 @@ Target                          What it checks                                  
                                 that is bad SMD under the word in use, and one
                                 after the key that is a start
 ``test-top-line-idle``          ten line-event runs on each port 1,000 cycles       rule of adoption,
-                                after the apply of the bring-up and ten more once   line events
-                                the ports lock, with no mPacket before them, each
-                                a LINE record compensated by the port's LATCOMP
+                                after the apply of the bring-up, ten once the       line events
+                                ports lock, and ten each 10 us before and 2 us
+                                after the key of a timed apply that changes every
+                                LATCOMP, with no mPacket before them, each a LINE
+                                record compensated by the LATCOMP in force
 ``test-top-adopt-split``        a timed apply that raises LATCOMP to 60 to 150 ns   rule of adoption
                                 and the snap length to 224, with 300-octet
                                 mPackets 260 ns apart across the key, one of each

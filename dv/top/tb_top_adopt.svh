@@ -188,7 +188,13 @@
   // mPacket. Its line events follow the apply's key by microseconds, so each
   // run is reported, compensated by the port's LATCOMP. The first batch
   // comes 1,000 cycles after the apply and the second once the ports lock.
+  // A timed apply then changes every LATCOMP, and the third and fourth
+  // batches come 10 us before and 2 us after its key.
   task automatic test_line_idle();
+    int unsigned line_latcomp[PORTS] = '{32'h0028_0000, 32'h0000_C000, 32'h0014_0000,
+                                        32'h000A_0000};
+    int unsigned value;
+    real key_ns;
     default_clocks();
     port_latcomp = '{32'h0000_8000, 32'h0032_0000, 32'h0001_4000, 32'h0000_0000};
     unlocked_allowed = 1;
@@ -198,11 +204,35 @@
     line_runs(0);
     wait_locked(60000.0);
     line_runs(1);
+
+    // LATCOMP raised on ports 0, 2 and 3 and lowered on port 1
+    do begin
+      repeat (200) @(posedge core_clk);
+      reg_read(`SW_ISL_APPLY_STATUS, value);
+    end while (value & `SW_ISL_APPLY_STATUS_BUSY);
+    key_ns = real'(longint'(mode_now_ns() + 12000.0));
+    for (int p = 0; p < PORTS; p++) begin
+      isl_model_port_config_at(p, port_preempt[p], port_snap[p], 0, 0,
+                               `SW_ISL_PARSE_SID_RESET & `SW_ISL_PARSE_SID_METHOD_MASK, key_ns);
+      isl_model_port_latcomp_at(p, (longint'(line_latcomp[p]) * 1000000) >>> 16);
+      reg_write(`SW_ISL_PORT_LATCOMP(p), line_latcomp[p]);
+    end
+    reg_write(`SW_ISL_APPLY_NS, longint'(key_ns) % 1000000000);
+    reg_write(`SW_ISL_APPLY_SEC_LO, longint'(key_ns) / 1000000000);
+    reg_write(`SW_ISL_APPLY_SEC_HI, 0);
+    reg_write(`SW_ISL_APPLY_CMD, `SW_ISL_APPLY_CMD_GO | `SW_ISL_APPLY_CMD_AT_TIME);
+    do reg_read(`SW_ISL_APPLY_STATUS, value); while (value & `SW_ISL_APPLY_STATUS_PENDING);
+    check(!(value & `SW_ISL_APPLY_STATUS_REFUSED), $sformatf("apply refused, APPLY_STATUS %h", value));
+    while (mode_now_ns() < key_ns - 10000.0) @(posedge core_clk);
+    line_runs(2);
+    while (mode_now_ns() < key_ns + 2000.0) @(posedge core_clk);
+    line_runs(3);
+
     repeat (2000) @(posedge core_clk);
     for (int p = 0; p < PORTS; p++) void'(send_express(p, 64 + p));
     drain();
     for (int p = 0; p < PORTS; p++)
-      check(line_records[p] == 20, $sformatf("port %0d: %0d LINE records for 20 line-event runs",
+      check(line_records[p] == 40, $sformatf("port %0d: %0d LINE records for 40 line-event runs",
                                              p, line_records[p]));
     check(frame_records == PORTS, $sformatf("%0d frame records, expected %0d", frame_records,
                                             PORTS));
