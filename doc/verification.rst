@@ -363,12 +363,13 @@ Target                          What it checks                                  
                                 after the key of a timed apply that changes every
                                 LATCOMP, with no mPacket before them, each a LINE
                                 record compensated by the LATCOMP in force
-``test-top-adopt-split``        a timed apply that raises LATCOMP to 60 to 150 ns   rule of adoption
-                                and the snap length to 224, with 300-octet
-                                mPackets 260 ns apart across the key, one of each
-                                port between the key and the key plus its new
-                                LATCOMP, every record's time and CAPLEN under one
-                                apply, the new one from the first that takes it
+``test-top-adopt-split``        a timed apply that raises LATCOMP to 60 to 150 ns,  rule of adoption
+                                the snap length to 224 and the stream method by
+                                one, with 300-octet mPackets 260 ns apart across
+                                the key, one of each port between the key and the
+                                key plus its new LATCOMP, every record's time,
+                                CAPLEN and stream handle under one apply, the new
+                                one from the first that takes it
 ``test-top-port-ctrl-bits``     0xFFFFFFFF written to every PORT_CTRL, which reads  register access
                                 0x77 in the shadow and the applied view
 ``test-top-step-zero``          a step of offset 0 at the present time plus 3 us    DR-08

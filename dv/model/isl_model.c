@@ -138,6 +138,7 @@ typedef struct {
     int       band;
     double    band_mono_ns; /* first-octet time under the new apply */
     int       band_caplen;
+    uint64_t  band_w3;
 
     long      seq_index;
     double    start_fs;
@@ -302,6 +303,7 @@ static int              adopt_at_key;
 static int              band_new_seen[PORTS];
 static long             band_old;
 static long             band_new;
+static long             band_w3_differs;
 static trigger_expect_t trigger_expect[16];
 static int              trigger_expects;
 static long             triggers_seen;
@@ -434,7 +436,7 @@ void isl_model_init(int verbosity)
     adoptions = 0;
     adopt_at_key = 0;
     memset(band_new_seen, 0, sizeof band_new_seen);
-    band_old = band_new = 0;
+    band_old = band_new = band_w3_differs = 0;
     trigger_expects = 0;
     triggers_seen = stops_seen = stop_counted = 0;
     stop_counting = 0;
@@ -922,6 +924,26 @@ static int in_band(int port, double wire_ns)
     return high >= c->key_ns - ADOPT_BAND_MARGIN_NS && low < c->key_ns + ADOPT_BAND_MARGIN_NS;
 }
 
+/* Word 3 of an express mPacket under the stream method of the pending
+   apply. A fragment's parse spans the frame's earlier fragments, so it keeps
+   the word of the apply in force. */
+static void band_analysis(exp_rec_t *rec)
+{
+    anl_parse_cfg_t cfg = parse_cfg[burst_port];
+    anl_parse_t parse;
+    anl_gate_t no_gate;
+    int hit = 0;
+    int handle = 0;
+    rec->band_w3 = rec->w3;
+    if (rec->trunc || rec->kind == KIND_START || rec->kind == KIND_CONT) return;
+    cfg.sid_method = pending_cfg[burst_port].sid_method;
+    anl_parse_frame(&cfg, rec->data, rec->wirelen, &parse);
+    if (parse.key_valid) hit = anl_sid_lookup(burst_port, parse.key_lo, parse.key_hi, &handle);
+    memset(&no_gate, 0, sizeof no_gate);
+    rec->band_w3 = anl_word3(&parse, hit, handle, &no_gate, 0);
+    if (rec->band_w3 != rec->w3) band_w3_differs++;
+}
+
 /* The key is compared with the time compensated by the pending apply's own
    latency compensation */
 static void adopt_pending(int port, double wire_ns)
@@ -1112,6 +1134,7 @@ static void decode_mpacket(void)
     }
 
     analyse_mpacket(rec, first_ns);
+    if (rec->band) band_analysis(rec);
 
     /* The capture filter keeps only mPackets with an error class in the mask */
     if (ps->filter_en) {
@@ -1611,6 +1634,7 @@ static void take_band(exp_rec_t *rec, int new_apply)
         rec->epoch = epoch_of(rec->mono_ns);
         rec->linear_ns = linear_of(rec->mono_ns);
         rec->caplen = rec->band_caplen;
+        rec->w3 = rec->band_w3;
         band_new_seen[rec->port] = 1;
         band_new++;
     } else {
@@ -2272,6 +2296,7 @@ double isl_model_stat(int which)
     case 26: return (double)discarded_seen;
     case 27: return (double)band_old;
     case 28: return (double)band_new;
+    case 29: return (double)band_w3_differs;
     default: return 0.0;
     }
 }

@@ -166,7 +166,6 @@
   // ---------------------------------------------------------------------------
   import "DPI-C" function void isl_model_adopt_at_key(int enable);
 
-  localparam int SPLIT_LENGTH  = 300;
   localparam int SPLIT_SNAP    = 224;
   localparam int SPLIT_BEFORE  = 12;
   localparam int SPLIT_AFTER   = 12;
@@ -239,23 +238,24 @@
     finish_test(100);
   endtask
 
-  // A timed apply raises every port's LATCOMP from 0 and its snap length from
-  // 128 to 224, with mPackets of 300 octets across the key. One mPacket of
-  // each port starts between the key and the key plus its new LATCOMP and
-  // may run under either apply, but under one only. Those clear of that span
-  // run under the apply their time gives.
+  // A timed apply raises every port's LATCOMP from 0, its snap length from
+  // 128 to 224 and its stream method by one, with mPackets of 300 octets
+  // across the key. One mPacket of each port starts between the key and the
+  // key plus its new LATCOMP and may run under either apply, but under one
+  // only. Those clear of that span run under the apply their time gives.
   task automatic test_adopt_split();
     int unsigned split_latcomp[PORTS] = '{32'h0096_0000, 32'h0078_0000, 32'h005A_0000,
                                          32'h003C_0000};
+    int method = `SW_ISL_PARSE_SID_RESET & `SW_ISL_PARSE_SID_METHOD_MASK;
     int unsigned value;
     real key_ns;
     longint key;
-    byte unsigned frame[];
     default_clocks();
     bring_up();
+    mode_load_streams();
     wait_locked(60000.0);
     isl_model_adopt_at_key(1);
-    for (int p = 0; p < PORTS; p++) void'(send_express(p, SPLIT_LENGTH));
+    for (int p = 0; p < PORTS; p++) adopt_send(p, mode_now_ns() + 1000.0 + 300.0 * p);
     repeat (2000) @(posedge core_clk);
 
     // Apply 12 to 15 us ahead, once the bring-up's apply has settled
@@ -265,11 +265,12 @@
     end while (value & `SW_ISL_APPLY_STATUS_BUSY);
     key_ns = real'(longint'(mode_now_ns() + 12000.0 + real'($urandom_range(0, 3000))));
     for (int p = 0; p < PORTS; p++) begin
-      isl_model_port_config_at(p, port_preempt[p], SPLIT_SNAP, 0, 0,
-                               `SW_ISL_PARSE_SID_RESET & `SW_ISL_PARSE_SID_METHOD_MASK, key_ns);
+      isl_model_port_config_at(p, port_preempt[p], SPLIT_SNAP, 0, 0, (method + 1) % 4, key_ns);
       isl_model_port_latcomp_at(p, (longint'(split_latcomp[p]) * 1000000) >>> 16);
       reg_write(`SW_ISL_PORT_SNAP_LEN(p), SPLIT_SNAP);
       reg_write(`SW_ISL_PORT_LATCOMP(p), split_latcomp[p]);
+      reg_write(`SW_ISL_PARSE_PORT(p) + `SW_ISL_PARSE_SID,
+                (`SW_ISL_PARSE_SID_RESET & ~`SW_ISL_PARSE_SID_METHOD_MASK) | ((method + 1) % 4));
     end
     reg_write(`SW_ISL_APPLY_NS, longint'(key_ns) % 1000000000);
     reg_write(`SW_ISL_APPLY_SEC_LO, longint'(key_ns) / 1000000000);
@@ -292,8 +293,7 @@
     for (int k = -SPLIT_BEFORE; k <= SPLIT_AFTER; k++)
       for (int p = 0; p < PORTS; p++) begin
         real first_ns = key_ns + real'(split_latcomp[p]) / 131072.0 + 3.0 * p + SPLIT_GAP_NS * k;
-        make_frame(SPLIT_LENGTH, frame);
-        send_express_at(p, core_release_fs + first_ns * 1.0e6, SPLIT_LENGTH, frame);
+        adopt_send(p, first_ns);
       end
     while (mode_now_ns() < key_ns + SPLIT_GAP_NS * SPLIT_AFTER + 2000.0)
       repeat (100) @(posedge core_clk);
@@ -301,8 +301,8 @@
     check(frame_records == PORTS * (2 + SPLIT_BEFORE + SPLIT_AFTER),
           $sformatf("%0d frame records, expected %0d", frame_records,
                     PORTS * (2 + SPLIT_BEFORE + SPLIT_AFTER)));
-    check(isl_model_stat(27) + isl_model_stat(28) == PORTS,
-          $sformatf("stimulus: %0.0f mPackets matched next to the key, %0d sent",
-                    isl_model_stat(27) + isl_model_stat(28), PORTS));
+    check(isl_model_stat(27) + isl_model_stat(28) == PORTS && isl_model_stat(29) == PORTS,
+          $sformatf("stimulus: %0.0f mPackets matched next to the key, %0.0f with another stream handle under the new apply, %0d sent",
+                    isl_model_stat(27) + isl_model_stat(28), isl_model_stat(29), PORTS));
     finish_test(100);
   endtask
