@@ -481,8 +481,9 @@ Module                 Flops    Reason
                                 is filled word by word while the header of an earlier line
                                 is patched in the same cycle, and a port's 4,096 bits are
                                 within the flop limit
-``isl_cfg_bank``       11,404   the parser's two banks of applied settings are read by every
-                                comparator and decoder at once and form no array
+``isl_cfg_bank``       11,892   the parser's two banks of applied settings are read by every
+                                comparator and decoder at once and form no array (four
+                                times the count of ``make synth-unit UNIT=isl_port_pipe``)
 ``isl_frer_events``    10,446   the FRER event queue is read at several places in one cycle
 ``isl_corr_queue``     10,176   the correlator's lane and histogram queues take up to five
                                 writes a cycle, into consecutive slots
