@@ -110,7 +110,6 @@ module isl_record_builder #(
   wire                   is_line;
   wire [     FRAC_W-1:0] in_frac;
   wire [         TW-1:0] in_time;
-  wire                   adopt;
   wire [      LEN_W-1:0] snap_use;
   wire [     RLEN_W-1:0] need_next;
   wire [      PTR_W-1:0] pre_keep_limit;
@@ -140,7 +139,6 @@ module isl_record_builder #(
       .cfg_filter_cmp (cfg_filter_cmp),
       .take_entry     (s_rx_entry),
       .item_start     (is_start),
-      .adopt          (adopt),
       .snap_use       (snap_use),
       .need_next      (need_next),
       .pre_keep_limit (pre_keep_limit),
@@ -333,7 +331,7 @@ module isl_record_builder #(
       .s_rel_valid    (s_rel_valid),
       .s_rel_len      (s_rel_len),
       .pool_short     (buf_pool_short),
-      .adopt          (adopt),
+      .adopt          (is_start),
       .pre_keep_limit (pre_keep_limit),
       .need_next      (need_next),
       .drop_now       (drop_now),

@@ -21,7 +21,6 @@ module isl_record_config (
     input wire item_start,
 
     // Configuration in effect
-    output wire                      adopt,
     output wire [    `ISL_LEN_W-1:0] snap_use,
     output reg  [`ISL_REC_LEN_W-1:0] need_next,
     output wire [`ISL_BLD_PTR_W-1:0] pre_keep_limit,
@@ -120,20 +119,19 @@ module isl_record_config (
   reg  [ CMP_W-1:0] filter_cmp_reg;
 
   // Every START loads the values of its own bank
-  assign adopt          = item_start;
-  assign snap_use       = adopt ? bank_snap_reg[use_bank] : snap_reg;
+  assign snap_use       = item_start ? bank_snap_reg[use_bank] : snap_reg;
   assign pre_keep_limit = bank_keep_reg[use_bank];
   assign filter_en      = filter_en_reg;
   assign filter_mask    = filter_mask_reg;
   assign filter_cmp     = filter_cmp_reg;
 
   always @* begin
-    need_next = adopt ? bank_need_reg[use_bank] : need_reg;
+    need_next = item_start ? bank_need_reg[use_bank] : need_reg;
   end
 
   // During reset the values present then are in effect
   always @(posedge clk) begin
-    if (!rst_n || adopt) begin
+    if (!rst_n || item_start) begin
       snap_reg        <= bank_snap_reg[use_bank];
       need_reg        <= bank_need_reg[use_bank];
       filter_en_reg   <= bank_fen_reg[use_bank];
