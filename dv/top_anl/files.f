@@ -21,6 +21,7 @@ dv/checkers/isl_rb_slice_checker.sv
 dv/checkers/isl_record_builder_checker.sv
 dv/checkers/isl_regs_checker.sv
 dv/checkers/isl_rx_port_checker.sv
+dv/checkers/isl_cfg_tag_gate_checker.sv
 dv/checkers/isl_stats_checker.sv
 dv/checkers/isl_stream_id_checker.sv
 dv/checkers/isl_time_base_checker.sv

@@ -11,5 +11,6 @@ dv/checkers/isl_rb_slice_checker.sv
 dv/checkers/isl_record_builder_checker.sv
 dv/checkers/isl_regs_checker.sv
 dv/checkers/isl_rx_port_checker.sv
+dv/checkers/isl_cfg_tag_gate_checker.sv
 dv/checkers/isl_time_base_checker.sv
 dv/integ/smoke/tb.sv
