@@ -614,10 +614,11 @@ Which instant a time counter value stands for         the rising edge that sampl
 Runt threshold per kind (5.6 says below 64, 6.3 says  below 64 octets for every kind, as 5.6 gives
 the minimum for its kind)
 Does STEP_OFFSET hold the change or the new offset    the change D of section 4.2
-Which mPackets take the old configuration right       those before the reset apply reaches the receiver
-after a core reset                                    may be captured, so they may be lost or counted.
-                                                      ``test-anl-reset-core`` withdraws every burst not
-                                                      yet at the pins when the reset starts
+Which mPackets take the old configuration right       none: the receiver returns to its reset word, which
+after a core reset                                    disables it, when the reset closes its FIFO (5.8).
+                                                      ``test-integ-smoke`` checks that an mPacket in the
+                                                      first cycle after the reset is neither recorded nor
+                                                      counted
 Does a port that a core reset disabled take a SEQ     no, it reports nothing and hands over no START
 for the mPackets it still receives (5.8, 6.3)         entry, so the first record of every port after
                                                       the reset has SEQ 0, as both core reset tests

@@ -1533,13 +1533,14 @@ module tb;
     setup_capture(CMPL_BASE_B, 2000);
     random_traffic(8, 20_000.0, 50);
     drain(12_000.0);
-    // Capture is off after a core reset, so an mPacket in the first cycle
-    // after it reaches the core and is counted by the packer
+    // A core reset disables each receiver from the closing of its FIFO until
+    // software applies a configuration, so an mPacket in the first cycle after
+    // the reset is neither recorded nor counted
     for (int p = 0; p < P; p++) begin
       if (frames[first_after[p]].pin_edge == release_edge[p]) begin
         first_cycle_core++;
-        check(counted_after_core_reset(first_after[p]), $sformatf(
-              "port %0d: mPacket in the first cycle after the core reset not counted", p));
+        check(!counted_after_core_reset(first_after[p]), $sformatf(
+              "port %0d: mPacket in the first cycle after the core reset taken while disabled", p));
       end
       $display(
           "INFO first frame after the core reset on port %0d (%s): %s", p,
