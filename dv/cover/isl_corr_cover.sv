@@ -55,7 +55,8 @@ module isl_corr_role_cover (
     input wire                                 rst_n,
     input wire [          `ISL_CORR_SLOTS-1:0] s_ev_valid,
     input wire [`ISL_CORR_SLOTS*`ISL_EV_W-1:0] s_ev_data,
-    input wire [           2*`ISL_PORTS-1:0] roles
+    input wire [           2*`ISL_PORTS-1:0] roles0,
+    input wire [           2*`ISL_PORTS-1:0] roles1
 );
 
   localparam S = `ISL_CORR_SLOTS;
@@ -70,7 +71,8 @@ module isl_corr_role_cover (
     seen = 3'd0;
     for (s = 0; s < S; s = s + 1) begin
       event_data = s_ev_data[s*EW+:EW];
-      role = roles[2*event_data[`ISL_EV_PORT]+:2];
+      role = event_data[`ISL_EV_BANK] ? roles1[2*event_data[`ISL_EV_PORT]+:2] :
+          roles0[2*event_data[`ISL_EV_PORT]+:2];
       if (s_ev_valid[s] && event_data[`ISL_EV_END] && event_data[`ISL_EV_FRAME_END] &&
           !event_data[`ISL_EV_WM] && role != 2'd3) begin
         seen[role] = 1'b1;
@@ -100,5 +102,6 @@ bind isl_corr_intake isl_corr_role_cover u_role_cover (
     .rst_n     (rst_n),
     .s_ev_valid(s_ev_valid),
     .s_ev_data (s_ev_data),
-    .roles     (active_reg[2*`ISL_PORTS-1:0])
+    .roles0    (bank_cfg_reg[0][2*`ISL_PORTS-1:0]),
+    .roles1    (bank_cfg_reg[1][2*`ISL_PORTS-1:0])
 );
