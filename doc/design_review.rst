@@ -451,12 +451,12 @@ for the case.
      - An idle port whose last apply lowered LATCOMP stamps its line events with the old LATCOMP after settling ends, so they are released as late. With a second apply the plan adopts the first at the second pulse, and line events change LATCOMP without an mPacket. The plan closes only the case in which a second apply arrives
      - moderate
      - A line event takes the word its own time selects, and an idle port adopts a pending word within 10 receive cycles after its port time passes the key, so a lowered LATCOMP reaches the line events at the key. The core units need no adoption of their own, because they select by the tag
-     - ``top/adopt-pending`` (two applies with no mPacket between them on an idle port), ``unit/rx_port`` (line events alone after a key, and a passed key in force before a word with a far key replaces it)
+     - ``top/adopt-pending`` (two applies with no mPacket between them on an idle port), ``top/line-idle`` (line events alone after an apply that lowers LATCOMP on one port and raises it on three), ``unit/rx_port`` (line events alone after a key, and a passed key in force before a word with a far key replaces it)
    * - AD-04
      - The record builder applies its decision 13 cycles after the take. A load of its registers at the pulse reaches a START taken just before the pulse that the parser and the tracker have already handled with the older values, so its filter judges comparator results of another apply. In the cycle after such a load the need can exceed the keep limit, and a record can overrun the buffer
      - moderate
      - No unit loads values at the pulse. The builder loads the snap length, need, keep and filter of a START from the bank its tag names when it handles the START, and settling keeps an apply from refilling a bank that an item in flight names
-     - ``unit/record_builder`` (apply rounds with the parser, and two applies without a START between them)
+     - ``unit/record_builder`` (apply rounds with the parser, and two applies without a START between them), ``top/adopt-split`` (mPackets between the key and the key plus the new LATCOMP, each under one apply in time and CAPLEN)
    * - AD-05
      - In the stated exception (a receive clock cut or unlocked port time), an mPacket whose hold stage is in the cycle of the forced adoption takes its time and classification from one word and its enable, preemption and maximum length from another. A START held back across a cut of 131 us or more is run by the receiver with the older word and by the core units with the newer apply
      - minor
