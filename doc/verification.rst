@@ -252,8 +252,9 @@ Target                          What it checks                                  
                                 through ``pps_out`` and the timestamp constant
 ``test-top-bigrec``             records longer than a 4 KiB buffer dropped with     staging drops
                                 staging markers
-``test-top-lines``              line events of every kind, and none reported        line events
-                                before a port has taken its configuration
+``test-top-lines``              line events of every kind, the first of each port   line events
+                                before any mPacket and reported under the
+                                configuration in force from its key
 ``test-top-stall``              host memory stops taking beats for 25.6 us at line  staging drops,
                                 rate, drops counted by the packer and not by the    exactly once
                                 builders
@@ -619,10 +620,11 @@ Which instant a time counter value stands for         the rising edge that sampl
 Runt threshold per kind (5.6 says below 64, 6.3 says  below 64 octets for every kind, as 5.6 gives
 the minimum for its kind)
 Does STEP_OFFSET hold the change or the new offset    the change D of section 4.2
-Which mPackets take the old configuration right       those before the reset apply reaches the receiver
-after a core reset                                    may be captured, so they may be lost or counted.
-                                                      ``test-anl-reset-core`` withdraws every burst not
-                                                      yet at the pins when the reset starts
+Which mPackets take the old configuration right       none: the receiver returns to its reset word, which
+after a core reset                                    disables it, when the reset closes its FIFO (5.8).
+                                                      ``test-integ-smoke`` checks that an mPacket in the
+                                                      first cycle after the reset is neither recorded nor
+                                                      counted
 Does a port that a core reset disabled take a SEQ     no, it reports nothing and hands over no START
 for the mPackets it still receives (5.8, 6.3)         entry, so the first record of every port after
                                                       the reset has SEQ 0, as both core reset tests
@@ -666,9 +668,11 @@ rx_port               delineation, code table, CRC and mCRC, errors, per-entry c
                       the next ``/S/`` in either of the two words after such a
                       start on every free lane, chains that discard one and three
                       starts into an error line event,
-                      the word each mPacket adopts when a newer word arrives two to
-                      six cycles after its ``/S/`` word, in normal operation and
-                      after a port reset
+                      the word in force for each mPacket when a newer word arrives
+                      two to six cycles after its ``/S/`` word, in normal operation
+                      and after a port reset, words taken on an idle port at their
+                      keys with line events alone after the first, and FIFO closes
+                      that return the port to its reset word
 async_fifo            crossing under traffic, each reset alone, pointer clears,
                       eight write clock cuts with words in flight, every word
                       written before a cut read during it
@@ -686,7 +690,8 @@ bus_sync, ram         configuration crossing, a core reset while the receive
                       wrappers against their macros
 record_builder        records, drops, filter with comparators, analysis fields, the
                       time left code over every exponent and at saturation,
-                      adoption at the take cycle, time replacement
+                      bank of each START, two applies without a START between them,
+                      time replacement
 event_merger          record lane order, ties, steps, late items, D_rec
 capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER and
                       STOPPED records, triggered stop, notice queue, staging markers
@@ -700,7 +705,8 @@ capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER
                       by the lane's pass behind a record still in flight and
                       never by the pass of the notice before
 dma                   descriptors, bursts, completions, errors, throughput
-regs                  every register, all ones into every port register, apply, unit
+regs                  every register, all ones into every port register, apply,
+                      apply tags, settling after a key already past, unit
                       windows, first cycle after reset
 hdr_parser            every header form from scapy cases, comparators at every
                       anchor, signature, stream keys, fragments with express frames
@@ -754,8 +760,8 @@ frer                  the unit beside the lane with a lane model: arrivals, rele
 stats                 snapshot at a PTP time with five events a cycle, steps,
                       consistent 64-bit reads
 lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapshot,
-                      an apply that only watermark tokens reach before the next
-                      apply replaces its values
+                      an apply that no frame reaches before the next apply, an
+                      apply that changes a pair's method with copies in flight
 ====================  ==============================================================
 
 The integration testbenches smoke and longmix drive the whole design at its
@@ -1336,7 +1342,7 @@ Target                         Result  Figures
 ``test-top-reset-core``        pass    first-cycle read accepted, 609 records in a stop marker
                                        (601 expected, 8 within 200 ns of the key)
 ``test-top-bigrec``            pass    4 records counted by staging markers
-``test-top-lines``             pass    32 line events, 4 before configuration not reported
+``test-top-lines``             pass    36 line events, 4 of them before any mPacket, all reported
 ``test-top-stall``             pass    2,656 records dropped by the packer, none by the builders
 ``test-top-clockloss``         pass    three truncated records, BLD_TRUNCATED 3, two starts after a
                                        cut recorded without data, no other loss
@@ -1401,11 +1407,9 @@ Target                         Result  Figures
                                        discarded starts in error line events
 ``test-top-reset-open``        pass    four resets, each with one CONT_NO_OPEN and one ABANDONED,
                                        1,307 records, no loss
-``test-top-adopt-pending``     fail    port 1 records the mPacket before the second key with the
-                                       snap length and stream method from before the first apply,
-                                       port 0 stamps it without the compensation of the first
-``test-top-adopt-restart``     fail    the start fragment before the key is recorded as a start
-                                       (kind 1), where the word in use makes it bad SMD (kind 5)
+``test-top-adopt-pending``     pass    8 records, the mPackets before the second key under the
+                                       first apply on both ports
+``test-top-adopt-restart``     pass    3 records, the start fragment before the key bad SMD (kind 5)
 ``test-trig-ontime``           pass    77 edges in their exact cycle, 41 of them on FRER verdicts
                                        at the 100 ns delay with the four ports' frame ends bunched
 ``test-trig-latency``          pass    worst decision 91.0 ns in every class; a gate closed at the

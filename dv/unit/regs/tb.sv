@@ -25,7 +25,7 @@ module tb;
     localparam int APPLY_SEC_LO = 'h04C, APPLY_SEC_HI = 'h050, APPLY_KEY_LO = 'h058, APPLY_KEY_HI = 'h05C;
     localparam int PORT_SHADOW = 'h100, PORT_APPLIED = 'h900, PORT_STRIDE = 'h40;
     localparam int BLD_BASE = 'h400, BLD_STRIDE = 'h20, MERGE_LATE = 'h480, PK_BASE = 'h4C0;
-    localparam longint SETTLE_NS = 131072;
+    localparam longint SETTLE_NS = 262144;
     localparam int OKAY = 0, SLVERR = 2;
 
     // Port group: offsets, field masks and reset values
@@ -144,6 +144,7 @@ module tb;
     wire  [      P*`ISL_PCFG_W-1:0] pcfg_data;
     wire                            cfg_apply;
     wire  [                   63:0] cfg_key;
+    wire  [                    1:0] cfg_tag;
     wire  [       P*`ISL_LEN_W-1:0] cfg_snap_len;
     wire  [                  P-1:0] cfg_filter_en;
     wire  [      P*`ISL_FILT_W-1:0] cfg_filter_mask;
@@ -212,6 +213,7 @@ module tb;
         .pcfg_data        (pcfg_data),
         .cfg_apply        (cfg_apply),
         .cfg_key          (cfg_key),
+        .cfg_tag          (cfg_tag),
         .cfg_snap_len     (cfg_snap_len),
         .cfg_filter_en    (cfg_filter_en),
         .cfg_filter_mask  (cfg_filter_mask),
@@ -386,6 +388,7 @@ module tb;
     bit             m_pending;
     bit             m_settling;
     bit     [ 63:0] m_deadline;
+    bit     [  1:0] m_tag;
     bit     [ 31:0] m_lag_hold              [   P];
     longint         m_deadline_cycle;
     bit             m_refused;
@@ -424,6 +427,7 @@ module tb;
         m_settling       = 1'b0;
         m_deadline       = '0;
         m_deadline_cycle = -1;
+        m_tag            = 2'd0;
         m_refused        = 1'b0;
         m_expect_sched   = 1'b0;
     endfunction
@@ -628,6 +632,8 @@ module tb;
 
             // Apply pulse, expected one cycle after an activation
             if (cfg_apply) begin
+                m_tag++;
+                check(cfg_tag == m_tag, $sformatf("cfg_tag %0d, expected %0d", cfg_tag, m_tag));
                 if (since_release <= 2) begin
                     initial_pulses++;
                     check(cfg_key == 64'h0, "initial apply key not 0");
@@ -686,8 +692,11 @@ module tb;
                 for (int p = 0; p < P; p++) begin
                     m_lag_hold[p] = (lag_before[p] > m_applied[p][2]) ? lag_before[p] : m_applied[p][2];
                 end
+                // Settling runs from the key, or from the activation if the
+                // key is already past
                 m_key             = act_key[79:16];
-                m_deadline        = act_key[79:16] + SETTLE_NS;
+                m_deadline        = ((act_key[79:16] > core_time[79:16]) ? act_key[79:16] :
+                                     core_time[79:16]) + SETTLE_NS;
                 m_deadline_cycle  = -1;
                 m_pending         = 1'b0;
                 m_settling        = 1'b1;
@@ -763,6 +772,7 @@ module tb;
                 word[`ISL_PCFG_CODES] == {m_applied[p][8], m_applied[p][7], m_applied[p][6], m_applied[p][5]},
                 $sformatf("port %0d codes", p));
             check(word[`ISL_PCFG_KEY] == m_key, $sformatf("port %0d pcfg key", p));
+            check(word[`ISL_PCFG_TAG] == m_tag, $sformatf("port %0d pcfg tag", p));
             check(lag_ok(p, cfg_latcomp[p*32+:32]), $sformatf("port %0d cfg_latcomp", p));
             check(cfg_snap_len[p*`ISL_LEN_W+:`ISL_LEN_W] == m_applied[p][3][13:0], $sformatf(
                   "port %0d snap", p));
@@ -1195,6 +1205,27 @@ module tb;
         expect_read(APPLY_STATUS, 32'h0);
     endtask
 
+    // A key already past, as a scheduled apply whose time has gone by gives,
+    // settles from the activation, so the next apply waits as long as ever
+    task automatic test_apply_past_key();
+        longint act_ns;
+        reg_write(APPLY_NS, $urandom_range(0, 999_999_999));
+        at_time_key = longint'(core_time[79:16]) - 50_000;
+        write_random_shadows();
+        reg_write(APPLY_CMD, 32'h3);
+        wait_not_pending();
+        act_ns = core_ns();
+        check(longint'(m_deadline) >= act_ns + SETTLE_NS - 16, "past key: deadline not from the activation");
+        time_jump = act_ns + SETTLE_NS - 1000 - core_ns();
+        idle_cycles(4);
+        expect_read(APPLY_STATUS, 32'h1);
+        reg_write(APPLY_CMD, 32'h1);
+        expect_read(APPLY_STATUS, 32'h5);
+        settle();
+        reg_write(APPLY_STATUS, 32'h4, 4'b0001);
+        expect_read(APPLY_STATUS, 32'h0);
+    endtask
+
     // Core time runs into the deadline while software polls BUSY
     task automatic test_settle_edge();
         longint start;
@@ -1497,6 +1528,7 @@ module tb;
         test_latcomp_lag();
         test_settle_edge();
         settle();
+        test_apply_past_key();
         test_irq();
         test_set_beats_clear();
         test_reset_cases();
