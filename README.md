@@ -120,7 +120,9 @@ listed in `dv/mutants/equiv.csv`), `make formal` (SymbiYosys proofs at small siz
 the RTL under Verilator, cover points in `dv/cover`). `.ci/run` installs the
 packages the tests use
 (zlib, tshark, scapy) and calls it. A test listed in `dv/known_issues.txt` runs
-but does not fail the check. Every check, and every coverage build and run,
+but does not fail the check. `make coverage` is listed by run and cover
+point (`coverage:RUN,POINT`), so any other coverage failure still fails it,
+and a listed target or item that passes is shown as listed but passed. Every check, and every coverage build and run,
 proof and mutant run inside a check, draws from one pool of as many job slots
 as the machine has cores, the longest first. The summary of `make ci` gives
 the wall and processor time of every check and of the whole run. `make synth`
@@ -186,34 +188,40 @@ measured each.
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Synthesis, slow corner, 2,560 ps, whole design | Two runs. Aimed at the full period, before the staging macros' inputs were registered: 1,856,138 cells (348,509 flops), 453 macros, 1,002,781 um2, the core clock met with 14 ps to spare by the synthesis estimate and missed by 1,347 ps in the stricter path report, at the staging macros' address. Aimed at nine tenths of the period, with the staging macros' inputs registered and the gate mirror's and receiver's paths shortened, before the sequencers' count stage and the buffer ledger's sums were built: 1,885,926 cells (350,032 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 1,005,407 um2, the core clock missed by 82 ps by the estimate (buffer ledger to the drop octet increment), and worst register endpoints in the path report of -377.9 ps for the core clock (the same path, since shortened, see the unit row) and -42.6 to -204.2 ps for the four receive clocks (the receiver's delineation state from its shift register) | `make synth` |
+| Synthesis, slow corner, 2,560 ps, whole design, aimed at nine tenths of the period | 1,866,539 cells (353,431 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 1,004,346 um2; the core clock met with 118 ps to spare by the synthesis estimate (latest path: the packer's buffer ledger); worst register endpoints in the stricter path report -258.5 ps for the core clock (a correlator histogram macro's forward register) and -96.8 to +45.9 ps for the four receive clocks (the receiver's delineation state and the port time counter) | `make synth` |
 | Four ports at line rate, 65-octet frames, snap 128, AXI 80% acceptance and responses within 2 us, 40 us | 147.0 M records/s offered and written, no drop | `make test-integ-smoke` |
 | Top level, worst-case traffic (65-octet and preempted frames), 80% acceptance, 2 us responses, 60 us | 124.6 M mPackets/s, AXI data 112.8 Gb/s, no drop | `make test-top-throughput` |
+| Four ports at line rate, 64- and 65-octet frames with one in twenty an express frame of 2,000 to 9,216 octets, preemption handling on, snap 128, ideal AXI slave and then 80% acceptance with 2 us responses | every frame recorded once, no drop (BLD_DROPS and PK_DROPS 0) | `make test-integ-longmix` |
+| Top level, the same traffic, 16,000 words a port, 80% acceptance and 2 us responses, and an ideal slave | no drop marker, BLD_DROPS 0 on every port | `make test-top-longmix`, `make test-top-longmix-ideal` |
+| Record lane and packer, TRIGGER notices with every port idle, around long mPackets, ahead of a late descriptor and at a step instant | every TRIGGER record closed 2,690 to 5,017 ns after its event, within the wait of the interface specification's section 7.3 plus the close timer (5,853 ns) | `make test-integ-lane_notice` |
+| Event lane, four ports of 64-octet frames at line rate with a decision in every entry, LATCOMP spread between ports | no event lost at 68 ns (lane queue peak 31 of 32); 69 ns loses 120 events; the target is every legal LATCOMP (up to 65,536 ns) | `make test-trig-latcomp-rated` |
 | Record time against the pin time, locked ports | within 0.037 ns | `make test-integ-smoke` |
 | Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
 | Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
 | Synthesis of units alone, slow corner, 2,560 ps, synthesis aimed at nine tenths of the period, ports facing another unit timed against a virtual clock with the clock tree's latency | slack by the synthesis estimate and by the stricter path report: `isl_port_pipe` +287 and +35.4 ps, `isl_frer` +304 and -19.6 ps (V2's row build), `isl_event_lane` +247 and -2.2 ps (a source FIFO's third key), `isl_capture_packer` +204 and -37.7 ps (the buffer ledger's sum over closed buffers), `isl_trigger_seq` +227 and -142.2 ps (slot valid flags to a sequencer's firing event time); `isl_rx_port` +56 and +42.8 ps when synthesis still aimed at the full period | `make synth-unit UNIT=<unit>` |
-| Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 91.01 ns | `make test-trig-latency` |
+| Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 91.04 ns (LAT_MAX 91 ns) | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 89.6 ns | `make test-trig-tin` |
-| Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | at most 91.05 ns over 931 firings (LAT_MAX 91 ns), below the 100 ns default delay | `make test-anl-frer-trig` |
+| Trigger decision for FRER verdicts of every kind, replicated streams on four ports with frame ends bunched | at most 91.03 ns over 931 firings (LAT_MAX 91 ns), below the 100 ns default delay | `make test-anl-frer-trig` |
 | Trigger outputs against event time plus delay, comparator and FRER stages | all 77 edges in their exact core cycle, 41 of them on FRER verdicts at the 100 ns delay | `make test-trig-ontime` |
 | Trigger outputs of trigger-input sequencers with fire times on both sides of a cycle boundary, increments 0x2_8F5C and 0x2_8F5D units of 2^-16 ns per cycle | all 78 edges in their exact core cycle | `make test-trig-edge-increment` |
 | Stream table: 16,384 keys, 4,096 streams on all four ports at line rate, every frame parsed and looked up | 16,384 frame records, all with their handle, no miss and no record lost | `make test-anl-sid` |
 | DMA alone, 4 KiB buffers, 80% acceptance, 2 us responses | 157.6 to 158.8 Gb/s | `make test-unit-dma` |
 | Servo error per port at +/-100, +/-50, +/-25 ppm | at most 0.035 ns | `make test-unit-time_base` |
-| Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 16,636 cells placed, every net routed, no routing violation, worst setup slack 296.7 ps (WC), worst hold slack 15.1 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
-| Layout of `isl_regs` alone, ASAP7, 2,560 ps, WC and BC | 21,044 cells placed, every net routed, no routing violation, worst setup slack 340.6 ps (WC), worst hold slack 10.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_regs` |
-| Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 91,346 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 133.8 ps (WC), worst hold slack 8.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
-| Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 54,985 cells placed, every net routed, no routing violation, worst setup slack 131.6 ps (WC), worst hold slack 11.2 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
-| Layout of `isl_stream_id` alone, ASAP7, 2,560 ps, WC and BC | 80,825 cells placed with 40 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 69.0 ps (WC), worst hold slack 12.6 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stream_id` |
-| Layout of `isl_stats` alone, ASAP7, 2,560 ps, WC and BC | 105,499 cells placed with 4 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 101.1 ps (WC), worst hold slack 17.0 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stats` |
-| Layout of `isl_frer_counts` alone, ASAP7, 2,560 ps, WC and BC | 203,735 cells placed with 80 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 304.9 ps (WC), worst hold slack 4.0 ps (BC), routed netlist proved equal to the RTL; the counter pipeline of `isl_frer` | `make pnr-unit UNIT=isl_frer_counts` |
-| Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,851 cells, every net routed, no routing violation, worst setup slack 361.6 ps (WC), worst hold slack 16.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
-| Top-level smoke test on the whole-design netlist | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
-| Whole-design netlist from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
+| Layout of `isl_port_time` alone, ASAP7, 2,560 ps, WC and BC | 3,551 cells placed, every net routed, no routing violation, worst setup slack 401.0 ps (WC), worst hold slack 17.9 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_port_time` |
+| Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 19,032 cells placed, every net routed, no routing violation, worst setup slack 386.2 ps (WC), worst hold slack 17.3 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
+| Layout of `isl_regs` alone, ASAP7, 2,560 ps, WC and BC | 20,554 cells placed, every net routed, no routing violation, worst setup slack 700.4 ps (WC), worst hold slack 18.1 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_regs` |
+| Layout of `isl_stream_id` alone, ASAP7, 2,560 ps, WC and BC | 73,050 cells placed with 40 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 176.0 ps (WC), worst hold slack 14.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stream_id` |
+| Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 55,268 cells placed, every net routed, no routing violation, worst setup slack 164.0 ps (WC), worst hold slack 14.8 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
+| Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 85,573 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 347.7 ps (WC), worst hold slack 16.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
+| Layout of `isl_trigger_seq` alone, ASAP7, 2,560 ps, WC and BC | 225,275 cells placed, every net routed, no routing violation, worst setup slack 181.0 ps (WC), worst hold slack 15.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_trigger_seq` |
+| Layout of `isl_frer_counts` alone, ASAP7, 2,560 ps, WC and BC | 198,369 cells placed with 80 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 241.5 ps (WC), worst hold slack 0.3 ps (BC), routed netlist proved equal to the RTL; the counter pipeline of `isl_frer` | `make pnr-unit UNIT=isl_frer_counts` |
+| Layout of `isl_stats` alone, ASAP7, 2,560 ps, WC and BC | not closed: 94,771 cells with 4 `fakeregfile_128x64` macros, every net routed, 457 routing violations at the macros' pin edges, setup 329.5 ps (WC), hold 14.2 ps (BC), routed netlist proved equal to the RTL; a second run with wider macro halos left 79 shorts at one macro's pin edge | `make pnr-unit UNIT=isl_stats` |
+| Top-level smoke test on the whole-design netlist of an earlier `make synth`, before the latest RTL changes | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
+| Whole-design netlist of an earlier `make synth`, from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
 | Mutants, 72 one-line faults drawn by script across the units (deliberate test bugs, applied to copies) | 61 killed, 7 proved equivalent (34, 35, 55, 61, 64, 69, 73), 4 waived (16, 18, 68, 72, `dv/mutants/waivers.txt`), none surviving outside the waivers; rows 61 and 64 are proved under a rule of the unit that feeds them, and that rule by its own proof below | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
-| Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded | `make formal-event_merger-merger_order` |
+| Receive FIFO, depth 4, either clock stopped once at any step and for any length, also across a reset of the other side: words in order, none lost or read twice, no word from before a reset | no counterexample in 34 steps, bounded | `make formal-async_fifo-fifo_stop` |
+| Record lane, queues of 4, 8-bit keys: key order, every descriptor released exactly once | no counterexample in 12 cycles, bounded, trigger notice input held low | `make formal-event_merger-merger_order` |
 | Trigger sequencer, one stage chain with free stage terms and the time base's increment free in every cycle: at most one firing per arm, trigger edge in the first cycle whose core time is at or after the fire time | no counterexample in 14 cycles, bounded | `make formal-trigger_seq-chain_fire` |
 | Capture packer, whole unit with staging rows free: lane records taken in order, each placed or dropped once, every drop marker counting exactly the drops since the previous one | no counterexample in 12 cycles, bounded, DMA error held low | `make formal-capture_packer-packer_count` |
 | Event lane, port 0 and the trigger inputs delivering, LATCOMP free: keys never decrease, tokens never pass an event, every event once in its source's order | no counterexample in 8 cycles (one output cycle), bounded | `make formal-event_lane-lane_order` |
@@ -229,77 +237,70 @@ measured each.
 | Whole check, fresh clone, empty HOME, eight cores | 100 checks passed; the 3 listed known issues failed as listed; `make coverage` failed (one Verilator run and one cover point, listed since); 49 minutes of wall time and 335 minutes of processor time (aim 30 and 240) | `.ci/run` (`make ci`) |
 
 The following table lists the cells, flops and macros of each unit in the
-second whole-design run of the synthesis row above (`make synth`). Per-port
-units are summed over the four ports. A unit can be synthesized alone with
+whole-design run of the synthesis row above (`make synth`). Per-port units
+are summed over the four ports. A unit can be synthesized alone with
 `make synth-unit UNIT=<module>`, under the unit constraints that the layout
 section describes.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Port pipes (`isl_port_pipe`: parser, gate mirror, tracker, event and record builders) | 718,339 | 145,801 | 80 |
-| FRER (`isl_frer`) | 363,045 | 42,725 | 96 |
-| Trigger sequencers (`isl_trigger_seq`) | 183,651 | 17,794 | 0 |
-| Capture packer and staging (`isl_capture_packer`) | 121,929 | 30,016 | 32 |
-| Latency correlator (`isl_lat_corr`) | 119,486 | 31,035 | 72 |
-| Event lane (`isl_event_lane`) | 78,918 | 18,303 | 64 |
-| Statistics (`isl_stats`) | 66,792 | 11,980 | 4 |
-| DMA (`isl_dma`) | 48,902 | 12,634 | 1 |
-| Receivers (`isl_rx_port`) | 45,551 | 10,112 | 0 |
-| Time base and servos (`isl_time_base`) | 36,389 | 8,037 | 0 |
-| Receive FIFOs (`isl_async_fifo`) | 21,949 | 7,112 | 0 |
-| Stream table (`isl_stream_id`) | 20,366 | 2,855 | 40 |
-| Event merger (`isl_event_merger`) | 18,367 | 3,693 | 64 |
-| Registers (`isl_regs`) | 10,976 | 2,400 | 0 |
-| Configuration crossings (`isl_bus_sync`) | 7,195 | 2,661 | 0 |
-| Port time counters (`isl_port_time`) | 5,932 | 2,104 | 0 |
-| Register bus slices (`isl_rb_slice`) | 1,123 | 511 | 0 |
+| Port pipes (`isl_port_pipe`: parser, gate mirror, tracker, event and record builders) | 708,467 | 145,535 | 80 |
+| FRER (`isl_frer`) | 358,011 | 42,117 | 96 |
+| Trigger sequencers (`isl_trigger_seq`) | 181,377 | 21,717 | 0 |
+| Capture packer and staging (`isl_capture_packer`) | 119,996 | 30,346 | 32 |
+| Latency correlator (`isl_lat_corr`) | 118,158 | 30,526 | 72 |
+| Event lane (`isl_event_lane`) | 79,805 | 18,344 | 64 |
+| Statistics (`isl_stats`) | 64,896 | 11,980 | 4 |
+| DMA (`isl_dma`) | 49,011 | 12,635 | 1 |
+| Receivers (`isl_rx_port`) | 45,520 | 10,244 | 0 |
+| Time base and servos (`isl_time_base`) | 36,659 | 8,037 | 0 |
+| Receive FIFOs (`isl_async_fifo`) | 22,404 | 7,272 | 0 |
+| Stream table (`isl_stream_id`) | 20,139 | 2,855 | 40 |
+| Event merger (`isl_event_merger`) | 19,889 | 3,805 | 64 |
+| Registers (`isl_regs`) | 11,117 | 2,461 | 0 |
+| Configuration crossings (`isl_bus_sync`) | 7,171 | 2,683 | 0 |
+| Port time counters (`isl_port_time`) | 6,023 | 2,104 | 0 |
+| Register bus slices (`isl_rb_slice`) | 1,115 | 511 | 0 |
 | Trigger inputs (`isl_trig_in`) | 274 | 218 | 0 |
-| Synchronizers and reset synchronizers | 78 | 41 | 0 |
-| Glue logic of the top and of `isl_analysis` | 16,664 | 0 | 0 |
-| Total | 1,885,926 | 350,032 | 453 |
+| Synchronizers and reset synchronizers | 80 | 41 | 0 |
+| Glue logic of the top and of `isl_analysis` | 16,427 | 0 | 0 |
+| Total | 1,866,539 | 353,431 | 453 |
 
 ## Release
 
 Release 1.0 is withheld. The block has all its features and no known hang,
 but the following items of the known issues stand against a release:
 
-- Two configuration applies with no mPacket between them on a port lose the
-  first for an mPacket stamped between their keys and taken after the second
-  pulse, and an apply made during a receive-domain reset is adopted before
-  its key. Both are data errors (`test-top-adopt-pending`,
-  `test-top-adopt-restart`).
-- The core clock does not meet 2,560 ps for the whole design (by 82 ps in the
-  estimate of the last whole-design run), and the trigger sequencers, the
-  capture packer, the FRER unit and the event lane miss it alone in the
-  stricter path report. Three units did not close in layout and four have not
-  been laid out.
-- `make coverage` fails on a record that one Verilator run drops and the
-  simulator's run keeps, for a reason not yet found, and on one cover point.
-- Two ports within about 25 ppm of the core clock disagree by up to 1.11 ns,
-  over the 1.0 ns target.
+- The core clock does not meet 2,560 ps in the stricter path report of the
+  whole design (by 258.5 ps, and the receive clocks by up to 96.8 ps), while
+  the synthesis estimate meets it with 118 ps to spare. Of the units that
+  `make pnr` takes, `isl_stats` did not close after this round's constraint
+  change, and `isl_event_merger`, `isl_lat_corr`, `isl_capture_packer`,
+  `isl_event_lane`, `isl_frer` and `isl_port_pipe` have not closed.
+- Two ports within about 25 ppm of the core clock can disagree by up to
+  1.28 ns plus the lane quantization, over the 1.0 ns target.
+- The event lane loses events when the ports' LATCOMP differ by more than
+  68 ns at line rate, against a target of every legal LATCOMP.
+- `make coverage` leaves one cover point of the test plan unhit.
 - Four mutant rows are waived against a limit of two.
 
 ## Known issues
 
-- An adopting unit of a port (the receiver's configuration word, the
-  parser's groups, the preemption tracker and the record builder's banks)
-  holds one pending apply, and the next apply replaces it. On a port that
-  takes no mPacket between two applies, an mPacket stamped between the two
-  keys but taken after the second pulse runs under the values from before the
-  first apply (`test-top-adopt-pending`). The interface specification's
-  section on the receiver's configuration word states this replacement,
-  while its section on apply and settling promises that every unit has
-  adopted the previous values first. After a receive-domain reset, a word
-  applied during the reset is adopted by the first mPacket before its key,
-  so the receiver and the tracker disagree on preemption handling until the
-  key (`test-top-adopt-restart`). An idle port whose last apply lowered
-  LATCOMP stamps its line events with the older value until an mPacket
-  arrives, so they are released late (not tested). The design review's rows
-  AD-01 to AD-06 hold a reviewed change and its faults. The next plan adopts
-  a pending apply when its settling ends.
 - Below about 25 ppm of port clock offset the servo cannot observe a static
-  sub-cycle phase within 100 us, so two ports can disagree by up to 1.11 ns,
-  over the 1.0 ns target (`test-top-timing-sweep`).
+  sub-cycle phase, so two ports can disagree by up to 1.28 ns plus the lane
+  quantization, over the 1.0 ns target. At 0 ppm the error does not shrink
+  (`test-top-timing-sweep`).
+- The event lane holds each port's events until every port's bound has
+  passed them, and its queues hold 32 events a port. With every port at line
+  rate and a decision in every entry, no event is lost while the ports'
+  LATCOMP differ by up to 68 ns (`test-trig-latcomp-rated`), and 69 ns loses
+  120 events. The specification guarantees no loss up to 50 ns (section
+  18.4.6), while LATCOMP takes any value up to 65,536 ns. A larger spread
+  loses events at a full queue, which EVL_DROPS counts, and the statistics,
+  FRER counts and triggers miss them. LATCOMP 5,000 ns on one port loses
+  1,524 events of the other three (`test-trig-latcomp-spread`). Meeting the
+  target needs a lane queue deep enough for the largest LATCOMP, which is not
+  built.
 - Four mutant rows are waived (`dv/mutants/waivers.txt`), two more than the
   limit. Row 16 rests on the record buffer's line pool rules, which the
   record builder checker asserts in simulation but no proof covers. The runs
@@ -311,83 +312,92 @@ but the following items of the known issues stand against a release:
   START comes first after the FIFO opens, which is proved, but the receive
   FIFO's order behind it is proved only to 50 steps, and that the FIFO never
   refuses the first START after it opens is argued, not proved.
-- The core clock's 2,560 ps is not met for the whole design. The last
-  whole-design `make synth`, aimed at nine tenths of the period, missed it by
-  82 ps by its estimate, in the packer's buffer ledger, and its path report
-  missed the core clock by 377.9 ps on that path and the four receive clocks
-  by 42.6 to 204.2 ps, in the receiver's delineation state. The ledger's
-  sums and the sequencers' count stage were rebuilt after that run, and the
-  whole design has not been synthesized since. Alone, by the path report,
-  `isl_trigger_seq` misses by 142.2 ps (slot valid flags to a sequencer's
-  firing event time, with fan-out nets the report leaves unbuffered),
-  `isl_capture_packer` by 37.7 ps (the ledger's sum over closed buffers),
-  `isl_frer` by 19.6 ps (V2's row build) and `isl_event_lane` by 2.2 ps,
-  while their estimates meet the period with 204 to 304 ps to spare.
-  `isl_port_pipe` meets it in both. The stricter figures move by 100 ps
-  or more between netlists of nearly the same RTL.
+- The core clock's 2,560 ps is not met in the path report of the whole
+  design. The last whole-design `make synth`, aimed at nine tenths of the
+  period, met it by its estimate with 118 ps to spare, and its path report
+  missed the core clock by 258.5 ps (a correlator histogram macro's forward
+  register) and the receive clocks by up to 96.8 ps (the receiver's
+  delineation state). The previous run, before the apply change of this
+  round, missed by 523.6 ps in the FRER unit's V2 row build. The stricter
+  figures move by 100 ps or more between netlists of nearly the same RTL.
+  `isl_trigger_seq`, which missed by 142.2 ps in the path report of an
+  earlier unit synthesis, closed in layout with 181.0 ps of setup slack.
 - The FRER row table, side array, request queue and write-back buffers, the
   packer's buffer ledger and the DMA's per-buffer storage are flop arrays,
   not RAM wrappers, because they are compared or read at several places in one
   cycle. The design document's section on flop arrays gives the reason for
   each of the other large flop groups.
 - `make ci` took 49 minutes of wall time and 335 minutes of processor time
-  in a `.ci/run` from a fresh clone on eight cores, against the half hour and
-  240 processor minutes that CI aims at. Every check now draws from one pool
-  of job slots, and coverage compiles its builds at -O1. Coverage took 49
-  minutes and 128 processor minutes, the proofs 21 and 38, the mutant runs
-  14 and 7, the equivalence runs 16 and 8, and the 98 test targets 152
-  processor minutes together.
-- `make coverage` fails. Its Verilator run of the hidden-start test (seed 33)
-  drops one record of port 0 in the record builder, which the simulator's
-  run of the same seed does not, and the cover point of a gate closed at both
-  octets with a list change inside the frame is not hit. The cause of either
-  was not found. Both passed in the run before this round's changes of the
-  gate mirror, the staging macros, the buffer ledger and the sequencers. The
-  hidden-start run fails the same way when built at Verilator's default -Os,
-  so the -O1 builds are not the cause. It is listed in `dv/known_issues.txt`.
-- Of the units that `make pnr` takes, only `isl_port_time`, `isl_rx_port`,
-  `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and `isl_stats`
-  have been laid out and closed, all under the earlier unit constraints and
-  before the latest RTL changes of the receiver, the gate mirror, the staging
-  macros' inputs, the FRER unit and the sequencers.
-  `isl_event_merger` (64 macros) did not close in two attempts. Both were
-  stopped in detailed routing, the second at 25 % core utilization with 7,871
-  violations after three passes, 414.6 ps of setup and 16.6 ps of hold slack
-  after global routing. `isl_lat_corr` (72 macros of the same kind, placed
-  in columns) was stopped in detailed routing after one attempt with 7,765
-  violations after five passes, 5,709 of them M4 spacing violations at the
-  pin edges of five of its eight macro columns, and 1.2 ps of setup and
-  9.9 ps of hold slack after global routing. `isl_capture_packer` did not
-  close in two attempts. The first routed clean, with its netlist proved
-  equal to the RTL, but missed setup by 44.0 ps at WC (181.0 ps in total),
-  with 15.2 ps of hold slack. The second, with its macros in columns in a
-  smaller die, was stopped in the repair after global routing. Both predate
-  the registered staging macro inputs. `isl_port_pipe`, `isl_event_lane`,
-  `isl_frer` and `isl_trigger_seq` have not been laid out.
-- Under the earlier unit constraints a unit's inputs carried a minimum delay
-  of 100 ps against the clock at the pin, while its flops saw the clock
-  tree's latency, 337 to 624 ps in the first attempt at
-  `isl_capture_packer`, so hold repair padded every short input path. The
-  present unit constraints time such inputs against a virtual clock with the
-  tree's latency, which should remove that padding, but no layout has been
-  run under them.
+  in the `.ci/run` of the previous round, from a fresh clone on eight cores,
+  against the half hour and 240 processor minutes that CI aims at. This
+  round added two coverage runs, a FIFO proof and ten top-level and
+  integration tests.
+- The cover point of a gate closed at both octets with a list change inside
+  the frame (`cg_gate_state.cp_state.change_closed_closed`) is not hit, and
+  the Verilator run of the hidden-start test (seed 33) dropped one record of
+  port 0 in its builder that the simulator's run kept. That run passes
+  alone with this round's record buffer write order, whose starvation of
+  pool writes produced drops of the same kind, but the cause was not
+  confirmed. Only that run and that cover point are listed in
+  `dv/known_issues.txt`, so any other coverage failure fails the check.
+- Of the units that `make pnr` takes, `isl_port_time`, `isl_rx_port`,
+  `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and
+  `isl_trigger_seq` closed on this round's RTL and constraints, and so did
+  `isl_frer_counts`, the counter pipeline of `isl_frer`, with 0.3 ps of hold
+  slack. `isl_stats` did not close: its first run left 457 routing
+  violations at the pin edges of its four register-file macros, and a
+  second with wider macro halos 79 shorts between pin wires and the macros'
+  power rails. `isl_event_merger`, `isl_lat_corr`, `isl_capture_packer`,
+  `isl_event_lane`, `isl_frer` and `isl_port_pipe` have not closed.
 - Units are laid out alone, so a combinational path through two units is not
-  timed by any run. The clock crossings sit in the top level, which has not
-  been laid out, so their one-period bounds have not been checked in a layout.
-- Formal proofs cover the receive FIFO, the record lane, the trigger
-  sequencer's stage chain, the capture packer, the event lane, the FRER
-  counter pipeline's request queue and write-back buffer and the FRER state's
-  read-modify-write, all bounded, and three rules that mutant proofs rely on
-  (parser result after every END, the record delay, the receiver's START
-  first), unbounded. The event lane proofs run with two of its five sources
-  delivering, because the solver did not finish the first output cycle with
-  three or five, and they leave the lane's row-ready inputs free, so the hold
-  of analyzed frame ends for their rows is checked only in simulation. The
-  FRER read-modify-write proof takes the rows of stage V2 as given, because
-  the solver did not finish with V2's chain in the model, and no row reaches
-  the state memory within its 10 cycles, so V2 and the write-back buffer
-  are checked against serial execution only in simulation, by the FRER
-  state checker. The capture packer proof holds the DMA error low.
+  timed by any run. The packer's notice time output, which reaches the record
+  lane's compare without a register, is such a path. The clock crossings sit
+  in the top level, which has not been laid out, so their one-period bounds
+  have not been checked in a layout.
+- Formal proofs cover the receive FIFO (with a stopped clock to 34 steps),
+  the record lane, the trigger sequencer's stage chain, the capture packer,
+  the event lane, the FRER counter pipeline's request queue and write-back
+  buffer and the FRER state's read-modify-write, all bounded, and three rules
+  that mutant proofs rely on (parser result after every END, the record
+  delay, the receiver's START first), unbounded. The event lane proofs run
+  with two of its five sources delivering, because the solver did not finish
+  the first output cycle with three or five, and they leave the lane's
+  row-ready inputs free, so the hold of analyzed frame ends for their rows is
+  checked only in simulation. The FRER read-modify-write proof takes the
+  rows of stage V2 as given, because the solver did not finish with V2's
+  chain in the model, and no row reaches the state memory within its 10
+  cycles, so V2 and the write-back buffer are checked against serial
+  execution only in simulation, by the FRER state checker. The capture
+  packer proof holds the DMA error low, and the record lane proof holds the
+  trigger notice input low, so the pass of a notice is checked only in
+  simulation. The wait bound of a notice in the interface specification's
+  section 7.3 is derived from the pipeline, not proved.
+- The receiver decides the apply of each item, and its rules rest on
+  analysis in places that no test reaches. No test makes a stale START (a
+  receive clock cut or port reset that spans two applies), which takes the
+  newest values and is marked UNLOCKED. If a second word arrives one cycle
+  after a word was adopted by the restart after a port reset or by a START,
+  a line event right behind it carries the new tag with the older word's
+  fields. The bound of ten receive cycles on an idle port's adoption after
+  its key comes from analysis, and the receiver's unit test checks six words
+  for keys already past. The correlator's scrubber uses the last apply's
+  settings before that apply's key.
+- If a receive clock stops while a configuration request is in its
+  synchronizer and a core reset follows, the word from before the reset is
+  delivered when the clock returns, while the interface specification's
+  section 5.8 says that only the newest word is delivered after a core
+  reset. A receive reset while the core clock is stopped with a request
+  outstanding leaves the configuration crossing waiting until that clock
+  returns.
+- STATUS.IDLE looks at committed lines and at buffers the DMA holds. Found
+  by reading the RTL and not tested: after RUN is cleared, IDLE can read 1
+  for a few cycles before the packer's closing line is committed, so
+  software that takes RUN 0 with IDLE 1 as stopped may clear the ring while
+  a close is still on its way.
+- A sequencer's pending apply is made active by the first event or lane
+  watermark token at or above its key. Watermark items inside event slots do
+  not activate it. The unit test's bound of four cycles after such a token is
+  this pipeline's depth, not a figure of the specification.
 - A receiver can hold one start received without data waiting for delivery.
   A further `/S/` found while one waits, which needs two mPackets of fewer
   than 16 octets in a row, is not delineated and is counted in an error line
