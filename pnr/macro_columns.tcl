@@ -37,6 +37,105 @@ if {[llength $macros] == 0} {
 }
 
 # -----------------------------------------------------------------------------
+# Pin edge against the vertical tracks
+# -----------------------------------------------------------------------------
+# The register-file macros carry 24 nm square pins on their edge, with power
+# rails 24 nm inside them. Where a track of the layer below or above crosses
+# a pin, the router drops a via on it whose metal comes too close to the
+# rails, and detailed routing stalls with thousands of M4 spacing faults at
+# the pin edges. Each column is therefore moved right by a few nanometres,
+# until no such track runs from 8 nm outside the pin edge to 18 nm inside it.
+set tech [[ord::get_db] getTech]
+
+proc gcd {a b} {
+    while {$b != 0} {
+        lassign [list $b [expr {$a % $b}]] a b
+    }
+    return $a
+}
+
+proc pin_span {master} {
+    set low  ""
+    set high ""
+    foreach mterm [$master getMTerms] {
+        if {[$mterm getSigType] ne "SIGNAL"} {
+            continue
+        }
+        foreach mpin [$mterm getMPins] {
+            foreach box [$mpin getGeometry] {
+                set layer [$box getTechLayer]
+                if {$low eq "" || [$box xMin] < $low} {
+                    set low [$box xMin]
+                }
+                if {$high eq "" || [$box xMax] > $high} {
+                    set high [$box xMax]
+                }
+            }
+        }
+    }
+    return [list $low $high [$layer getRoutingLevel]]
+}
+
+proc track_pitches {level} {
+    set grids {}
+    foreach neighbour [list [expr {$level - 1}] [expr {$level + 1}]] {
+        set layer [$::tech findRoutingLayer $neighbour]
+        if {$layer eq "NULL" || $layer eq ""} {
+            continue
+        }
+        set grid [$::block findTrackGrid $layer]
+        if {$grid eq "NULL" || $grid eq ""} {
+            continue
+        }
+        set x [$grid getGridX]
+        if {[llength $x] >= 2} {
+            lappend grids [list [lindex $x 0] [expr {[lindex $x 1] - [lindex $x 0]}]]
+        }
+    }
+    return $grids
+}
+
+proc track_between {grids low high} {
+    foreach grid $grids {
+        lassign $grid origin pitch
+        set first [expr {$origin + $pitch * int(ceil(double($low - $origin) / $pitch))}]
+        if {$first <= $high} {
+            return 1
+        }
+    }
+    return 0
+}
+
+# Shift of a column placed at x, so that its pin edge is clear of the tracks
+proc pin_shift {x orientation} {
+    set outside [expr {round(0.008 * $::dbu)}]
+    set inside  [expr {round(0.018 * $::dbu)}]
+    for {set shift 0} {$shift < [pin_shift_room]} {incr shift} {
+        if {$orientation eq "MY"} {
+            set edge [expr {$x + $shift + $::macro_width - $::pin_low}]
+            set clear [expr {![track_between $::pin_grids [expr {$edge - $inside}] [expr {$edge + $outside}]]}]
+        } else {
+            set edge [expr {$x + $shift + $::pin_low}]
+            set clear [expr {![track_between $::pin_grids [expr {$edge - $outside}] [expr {$edge + $inside}]]}]
+        }
+        if {$clear} {
+            return $shift
+        }
+    }
+    error "macro_columns: no clear pin edge near x = [expr {double($x) / $::dbu}] um"
+}
+
+# The track pattern repeats after the least common multiple of the pitches
+proc pin_shift_room {} {
+    set room 1
+    foreach grid $::pin_grids {
+        set pitch [lindex $grid 1]
+        set room [expr {$room / [gcd $room $pitch] * $pitch}]
+    }
+    return $room
+}
+
+# -----------------------------------------------------------------------------
 # Column geometry
 # -----------------------------------------------------------------------------
 set master       [[lindex $macros 0] getMaster]
@@ -48,6 +147,12 @@ foreach inst $macros {
         error "macro_columns: macros differ in size ([$other getName])"
     }
 }
+
+lassign [pin_span $master] pin_low pin_high pin_level
+if {$pin_high > $macro_width / 2} {
+    error "macro_columns: [$master getName] has pins away from its left edge"
+}
+set pin_grids [track_pitches $pin_level]
 
 set core_width  [expr {[$core xMax] - [$core xMin]}]
 set core_height [expr {[$core yMax] - [$core yMin]}]
@@ -62,7 +167,7 @@ if {[info exists ::env(MACRO_COLUMN_LENGTH)] && $::env(MACRO_COLUMN_LENGTH) ne "
 }
 set columns  [expr {([llength $macros] + $per_column - 1) / $per_column}]
 set channels [expr {($columns + 1) / 2}]
-set channel_width [expr {($core_width - $columns * $macro_width) / $channels}]
+set channel_width [expr {($core_width - $columns * ($macro_width + [pin_shift_room])) / $channels}]
 if {$channel_width < 10 * $dbu} {
     error "macro_columns: channels of [expr {$channel_width / $dbu}] um are too narrow"
 }
@@ -79,6 +184,7 @@ puts [format "macro_columns: %d macros, %d columns of up to %d, channels of %.1f
 set x [$core xMin]
 for {set column 0} {$column < $columns} {incr column} {
     set orientation [expr {$column % 2 == 0 ? "MY" : "R0"}]
+    set x [expr {$x + [pin_shift $x $orientation]}]
     for {set row 0} {$row < $per_column} {incr row} {
         set index [expr {$column * $per_column + $row}]
         if {$index >= [llength $macros]} {
