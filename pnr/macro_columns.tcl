@@ -106,17 +106,30 @@ proc track_between {grids low high} {
     return 0
 }
 
-# Shift of a column placed at x, so that its pin edge is clear of the tracks
-proc pin_shift {x orientation} {
+# Shift of columns that abut, the first placed at x, so that every pin edge
+# among them is clear of the tracks. Each column is a list of its offset
+# from x and its orientation.
+proc pin_shift {x columns} {
     set outside [expr {round(0.008 * $::dbu)}]
     set inside  [expr {round(0.018 * $::dbu)}]
     for {set shift 0} {$shift < [pin_shift_room]} {incr shift} {
-        if {$orientation eq "MY"} {
-            set edge [expr {$x + $shift + $::macro_width - $::pin_low}]
-            set clear [expr {![track_between $::pin_grids [expr {$edge - $inside}] [expr {$edge + $outside}]]}]
-        } else {
-            set edge [expr {$x + $shift + $::pin_low}]
-            set clear [expr {![track_between $::pin_grids [expr {$edge - $outside}] [expr {$edge + $inside}]]}]
+        set clear 1
+        foreach column $columns {
+            lassign $column offset orientation
+            set left [expr {$x + $shift + $offset}]
+            if {$orientation eq "MY"} {
+                set edge [expr {$left + $::macro_width - $::pin_low}]
+                set low  [expr {$edge - $inside}]
+                set high [expr {$edge + $outside}]
+            } else {
+                set edge [expr {$left + $::pin_low}]
+                set low  [expr {$edge - $outside}]
+                set high [expr {$edge + $inside}]
+            }
+            if {[track_between $::pin_grids $low $high]} {
+                set clear 0
+                break
+            }
         }
         if {$clear} {
             return $shift
@@ -184,7 +197,17 @@ puts [format "macro_columns: %d macros, %d columns of up to %d, channels of %.1f
 set x [$core xMin]
 for {set column 0} {$column < $columns} {incr column} {
     set orientation [expr {$column % 2 == 0 ? "MY" : "R0"}]
-    set x [expr {$x + [pin_shift $x $orientation]}]
+    # Columns that back onto each other move together, because a sliver
+    # between two macros breaks the spacing rules.
+    if {$column == 0} {
+        set x [expr {$x + [pin_shift $x [list [list 0 MY]]]}]
+    } elseif {$column % 2 == 1} {
+        set group [list [list 0 R0]]
+        if {$column + 1 < $columns} {
+            lappend group [list $macro_width MY]
+        }
+        set x [expr {$x + [pin_shift $x $group]}]
+    }
     for {set row 0} {$row < $per_column} {incr row} {
         set index [expr {$column * $per_column + $row}]
         if {$index >= [llength $macros]} {
