@@ -169,7 +169,12 @@ set pin_grids [track_pitches $pin_level]
 
 set core_width  [expr {[$core xMax] - [$core xMin]}]
 set core_height [expr {[$core yMax] - [$core yMin]}]
-set per_column  [expr {$core_height / $macro_height}]
+# Stacked macros keep a gap of ten M4 tracks. Where they abut, the router
+# leaves a spacing fault between the lowest pin of the upper macro and the
+# obstruction of the lower one at every join.
+set row_gap     [expr {round(0.48 * $dbu)}]
+set row_pitch   [expr {$macro_height + $row_gap}]
+set per_column  [expr {($core_height + $row_gap) / $row_pitch}]
 if {$per_column < 1} {
     error "macro_columns: core is lower than one macro"
 }
@@ -184,7 +189,8 @@ set channel_width [expr {($core_width - $columns * ($macro_width + [pin_shift_ro
 if {$channel_width < 10 * $dbu} {
     error "macro_columns: channels of [expr {$channel_width / $dbu}] um are too narrow"
 }
-set stack_bottom [expr {[$core yMin] + ($core_height - $per_column * $macro_height) / 2}]
+set stack_height [expr {$per_column * $row_pitch - $row_gap}]
+set stack_bottom [expr {[$core yMin] + ($core_height - $stack_height) / 2}]
 
 puts [format "macro_columns: %d macros, %d columns of up to %d, channels of %.1f um" \
           [llength $macros] $columns $per_column [expr {double($channel_width) / $dbu}]]
@@ -214,7 +220,7 @@ for {set column 0} {$column < $columns} {incr column} {
             break
         }
         set inst [lindex $macros $index]
-        set y [expr {$stack_bottom + $row * $macro_height}]
+        set y [expr {$stack_bottom + $row * $row_pitch}]
         place_macro -macro_name [$inst getName] \
             -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]] \
             -orientation $orientation
