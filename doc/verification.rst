@@ -766,8 +766,9 @@ lat_corr              pairing, timeouts, scrubber, refusals, histograms, snapsho
 
 The integration testbenches smoke and longmix drive the whole design at its
 pins with a host and an AXI slave of their own, and check every record
-against the frames sent, without the reference model. The following table
-lists them.
+against the frames sent, without the reference model. Both take the design's
+wiring, register access, descriptor posting and bring-up from
+``dv/integ/isl_integ_bench.svh``. The following table lists them.
 
 ====================  ==============================================================
 Testbench             What it checks

@@ -74,138 +74,7 @@ module tb;
     end
   end
 
-  // ===========================================================================
-  // Random streams
-  // ===========================================================================
-  // The bus slave and the traffic draw from streams of their own, seeded once
-  // from the simulator, so a change in process order elsewhere does not move
-  // them.
-  int unsigned axi_state = 1;
-  int unsigned traffic_state = 1;
-
-  function automatic int unsigned xorshift(int unsigned x);
-    x ^= x << 13;
-    x ^= x >> 17;
-    x ^= x << 5;
-    return x;
-  endfunction
-
-  function automatic int axi_range(int lo, int hi);
-    axi_state = xorshift(axi_state);
-    return lo + int'(axi_state % (hi - lo + 1));
-  endfunction
-
-  function automatic int traffic_range(int lo, int hi);
-    traffic_state = xorshift(traffic_state);
-    return lo + int'(traffic_state % (hi - lo + 1));
-  endfunction
-
-  // ===========================================================================
-  // Design under test
-  // ===========================================================================
-  logic [P*64-1:0] rx_data;
-  logic [P*8-1:0] rx_ctrl;
-  logic [63:0] port_data[P] = '{default: 64'h0707_0707_0707_0707};
-  logic [7:0] port_ctrl[P] = '{default: 8'hFF};
-
-  for (genvar gp = 0; gp < P; gp++) begin : g_pins
-    assign rx_data[64*gp+:64] = port_data[gp];
-    assign rx_ctrl[8*gp+:8]   = port_ctrl[gp];
-  end
-
-  logic [1:0] m_axi_awid;
-  logic [63:0] m_axi_awaddr;
-  logic [7:0] m_axi_awlen;
-  logic [2:0] m_axi_awsize;
-  logic [1:0] m_axi_awburst;
-  logic m_axi_awlock;
-  logic [3:0] m_axi_awcache;
-  logic [2:0] m_axi_awprot;
-  logic m_axi_awvalid;
-  logic m_axi_awready;
-  logic [511:0] m_axi_wdata;
-  logic [63:0] m_axi_wstrb;
-  logic m_axi_wlast;
-  logic m_axi_wvalid;
-  logic m_axi_wready;
-  logic [1:0] m_axi_bid;
-  logic [1:0] m_axi_bresp;
-  logic m_axi_bvalid;
-  logic m_axi_bready;
-
-  logic [19:0] s_axil_awaddr;
-  logic s_axil_awvalid;
-  logic s_axil_awready;
-  logic [31:0] s_axil_wdata;
-  logic [3:0] s_axil_wstrb;
-  logic s_axil_wvalid;
-  logic s_axil_wready;
-  logic [1:0] s_axil_bresp;
-  logic s_axil_bvalid;
-  logic s_axil_bready;
-  logic [19:0] s_axil_araddr;
-  logic s_axil_arvalid;
-  logic s_axil_arready;
-  logic [31:0] s_axil_rdata;
-  logic [1:0] s_axil_rresp;
-  logic s_axil_rvalid;
-  logic s_axil_rready;
-
-  logic pps_out;
-  logic [3:0] trig_out;
-  logic irq;
-
-  isl_tsn_analyzer dut (
-      .core_clk      (core_clk),
-      .core_rst_n    (core_rst_n),
-      .rx_clk        (rx_clk),
-      .rx_rst_n      (rx_rst_n),
-      .rx_data       (rx_data),
-      .rx_ctrl       (rx_ctrl),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awlock  (m_axi_awlock),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (3'b000),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (3'b000),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .pps_in        (1'b0),
-      .pps_out       (pps_out),
-      .trig_in       (4'b0000),
-      .trig_out      (trig_out),
-      .irq           (irq)
-  );
+  `include "isl_integ_bench.svh"
 
   // ===========================================================================
   // Scoreboard state
@@ -243,8 +112,6 @@ module tb;
   frame_t frames[$];
   rec_ref_t port_recs[P][$];
 
-  int errors = 0;
-  int checks = 0;
   int records_checked = 0;
   int frame_records = 0;
   int pad_records = 0;
@@ -291,27 +158,9 @@ module tb;
       314573
   };
 
-  task automatic fail(input string msg);
-    errors++;
-    $display("ERROR %0t: %s", $realtime, msg);
-  endtask
-
-  task automatic check(input bit cond, input string msg);
-    checks++;
-    if (!cond) fail(msg);
-  endtask
-
   // ===========================================================================
   // Frame content
   // ===========================================================================
-  function automatic bit [7:0] payload_octet(int gidx, int i);
-    bit [31:0] h;
-    h = gidx * 32'h9E37_79B1 ^ i * 32'h85EB_CA6B;
-    h = h ^ (h >> 13);
-    h = h * 32'hC2B2_AE35;
-    return h[23:16];
-  endfunction
-
   function automatic bit [7:0] data_octet(int gidx, int i);
     int port = frames[gidx].port;
     case (i)
@@ -323,12 +172,6 @@ module tb;
       5: return gidx[31:24];
       default: return payload_octet(gidx, i);
     endcase
-  endfunction
-
-  function automatic bit [31:0] crc32_next(bit [31:0] crc, bit [7:0] d);
-    bit [31:0] c = crc ^ {24'h0, d};
-    for (int b = 0; b < 8; b++) c = c[0] ? (c >> 1) ^ 32'hEDB8_8320 : c >> 1;
-    return c;
   endfunction
 
   // Octet i of the frame on the wire after the header, check octets included
@@ -350,10 +193,6 @@ module tb;
   // Hold a port idle until its release: 0 free, 1 port reset ends, 2 core reset ends
   int hold_mode[P];
   real release_edge[P];
-
-  localparam bit [7:0] CH_IDLE = 8'h07;
-  localparam bit [7:0] CH_START = 8'hFB;
-  localparam bit [7:0] CH_TERM = 8'hFD;
 
   task automatic push_frame(input int port, input int len, input bit bad_fcs, input int ipg,
                             input int phase, input bit required);
@@ -470,7 +309,6 @@ module tb;
   // ===========================================================================
   // AXI4 write slave with host memory
   // ===========================================================================
-  bit [511:0] mem[longint];
   real line_time[longint];
   int accept_pct = 80;
   int b_delay_max = 200;
@@ -571,17 +409,6 @@ module tb;
     end
   end
 
-  function automatic bit [63:0] mem_read64(longint addr);
-    longint line = addr >> 6;
-    if (!mem.exists(line)) return '0;
-    return mem[line][64*((addr>>3)&7)+:64];
-  endfunction
-
-  function automatic bit [7:0] mem_read8(longint addr);
-    bit [63:0] w = mem_read64(addr);
-    return w[8*(addr&7)+:8];
-  endfunction
-
   // ===========================================================================
   // AXI4-Lite master
   // ===========================================================================
@@ -599,74 +426,14 @@ module tb;
     m_axi_bresp = 0;
   end
 
-  task automatic reg_write(input int unsigned addr, input int unsigned data);
-    bit aw_done = 0;
-    bit w_done = 0;
-    @(posedge core_clk);
-    s_axil_awaddr  <= addr[19:0];
-    s_axil_awvalid <= 1'b1;
-    s_axil_wdata   <= data;
-    s_axil_wstrb   <= 4'hF;
-    s_axil_wvalid  <= 1'b1;
-    s_axil_bready  <= 1'b1;
-    while (!(aw_done && w_done)) begin
-      @(posedge core_clk);
-      if (s_axil_awvalid && s_axil_awready) begin
-        aw_done = 1;
-        s_axil_awvalid <= 1'b0;
-      end
-      if (s_axil_wvalid && s_axil_wready) begin
-        w_done = 1;
-        s_axil_wvalid <= 1'b0;
-      end
-    end
-    do @(posedge core_clk); while (!s_axil_bvalid);
-    check(s_axil_bresp == 2'b00, $sformatf("register write 0x%05h response %0d", addr, s_axil_bresp
-          ));
-    s_axil_bready <= 1'b0;
-  endtask
-
-  task automatic reg_read(input int unsigned addr, output int unsigned data);
-    @(posedge core_clk);
-    s_axil_araddr  <= addr[19:0];
-    s_axil_arvalid <= 1'b1;
-    s_axil_rready  <= 1'b1;
-    do @(posedge core_clk); while (!s_axil_arready);
-    s_axil_arvalid <= 1'b0;
-    while (!s_axil_rvalid) @(posedge core_clk);
-    data = s_axil_rdata;
-    check(s_axil_rresp == 2'b00, $sformatf("register read 0x%05h response %0d", addr, s_axil_rresp
-          ));
-    @(posedge core_clk);
-    s_axil_rready <= 1'b0;
-  endtask
-
   // ===========================================================================
   // Host software: descriptors, completions and ring parsing
   // ===========================================================================
-  longint next_buf_addr = BUF_BASE;
-  longint desc_addr[256];
-  int desc_prod = 0;
   int cmpl_cons = 0;
   longint cmpl_base = CMPL_BASE_A;
   int buffers_done = 0;
   int desc_owed = 0;
-  int desc_posted = 0;
   bit starve = 0;
-
-  task automatic post_descriptor();
-    int unsigned v;
-    int idx = desc_prod % 256;
-    desc_addr[idx] = next_buf_addr;
-    reg_write(REG_DMA_DESC_INDEX, idx);
-    reg_write(REG_DMA_DESC_LO, next_buf_addr[31:0]);
-    reg_write(REG_DMA_DESC_HI, next_buf_addr[63:32]);
-    reg_write(REG_DMA_DESC_CMD, DESC_CMD_WRITE);
-    do reg_read(REG_DMA_DESC_CMD, v); while (v & DESC_CMD_BUSY);
-    next_buf_addr += 4096;
-    desc_prod = (desc_prod + 1) % 512;
-    desc_posted++;
-  endtask
 
   task automatic setup_capture(input longint cmpl_at, input int close_timeout);
     int unsigned v;
@@ -698,11 +465,6 @@ module tb;
     reg_write(REG_CLOSE_TIMEOUT, close_timeout);
     reg_write(REG_CAPTURE_CTRL, 1);
   endtask
-
-  // Nanosecond value of an 80-bit record time
-  function automatic real rec_ns(bit [63:0] ns, bit [15:0] frac);
-    return real'(ns) + real'(frac) / 65536.0;
-  endfunction
 
   task automatic parse_frame_record(input longint at, input bit [63:0] w0, input bit [63:0] w1,
                                     input bit [63:0] w2, input bit [63:0] w3);
@@ -1409,19 +1171,11 @@ module tb;
     m_axi_wready  = 0;
     m_axi_bvalid  = 0;
 
-    repeat (20) @(posedge core_clk);
-    #0.3;
-    core_rst_n = 1'b1;
-    rx_rst_n   = '1;
-    repeat (10) @(posedge core_clk);
+    release_resets();
 
     // Setup, then wait for every servo to lock
     setup_capture(CMPL_BASE_A, 2000);
-    do begin
-      repeat (400) @(posedge core_clk);
-      reg_read(REG_STATUS, v);
-    end while (((v >> STATUS_LOCKED_SHIFT) & 4'hF) != 4'hF && $realtime < 400_000.0);
-    check(((v >> STATUS_LOCKED_SHIFT) & 4'hF) == 4'hF, $sformatf("servo lock, STATUS 0x%08h", v));
+    wait_servo_lock(v);
     $display("INFO %0t: servos locked", $realtime);
 
     // Low load, one frame at a time
