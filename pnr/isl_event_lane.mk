@@ -15,6 +15,7 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/pnr/macro_columns.tcl
 export MACRO_COLUMN_LENGTH = 8
 export UNIT_PIN_ARGS       = -exclude left:* -exclude right:*
 
-# Routing took up to 28 ps of hold slack from border input paths after the
-# repair, so the unit's hold repair keeps 40 ps in hand.
-export HOLD_SLACK_MARGIN   = 40
+# Routing took up to 43 ps of hold slack from border input paths after the
+# repair, as the routed clock tree moved their capture flops later, so the
+# unit's hold repair keeps 60 ps in hand.
+export HOLD_SLACK_MARGIN   = 60
