@@ -1262,8 +1262,8 @@ testbench reaches all four and is one of the unit runs.
 is missing from the data, a point in the data that is not listed, an unparsed
 line of the data or a failed build or run fails the target.
 
-A run or cover point of a known issue is listed in ``dv/known_issues.txt`` as
-an item of the target (``coverage:RUN,POINT``, with runs named by their make
+A run or cover point of a known issue can be listed in ``dv/known_issues.txt``
+as an item of the target (``coverage:RUN,POINT``, with runs named by their make
 target, such as ``cov-run-top-hidden_start-33``). A listed run that fails and a
 listed point that is not hit are reported as known, and ``make ci`` counts the
 target as a known failure only when every failure is such an item. Any other
@@ -1552,8 +1552,12 @@ The following table lists the failing tests and the open findings.
 =============================  ================================================================
 Test                           Issue
 =============================  ================================================================
-``test-top-timing-sweep``      below about 25 ppm the servo has no beat flip within 100 us, so
-                               ports keep their acquisition error of up to 0.64 ns
+``test-top-timing-sweep``      within about 25 ppm of the core clock two ports can disagree by
+                               up to 1.28 ns plus the lane quantization, over the 1.0 ns
+                               target, and at 0 ppm the error does not shrink
+``test-trig-latcomp-spread``   ports whose LATCOMP differs by more than 68 ns lose events at a
+                               full event lane queue at line rate (EVL_DROPS), and 5,000 ns on
+                               port 0 alone loses 1,524 events of ports 1 to 3
 =============================  ================================================================
 
 3.3 Verilator and random start state

@@ -120,9 +120,10 @@ listed in `dv/mutants/equiv.csv`), `make formal` (SymbiYosys proofs at small siz
 the RTL under Verilator, cover points in `dv/cover`). `.ci/run` installs the
 packages the tests use
 (zlib, tshark, scapy) and calls it. A test listed in `dv/known_issues.txt` runs
-but does not fail the check. `make coverage` is listed by run and cover
-point (`coverage:RUN,POINT`), so any other coverage failure still fails it,
-and a listed target or item that passes is shown as listed but passed. Every check, and every coverage build and run,
+but does not fail the check. A listing may name failing items of a target,
+such as a coverage run or cover point (`coverage:RUN,POINT`), and then any
+other failure of that target still fails it. A listed target or item that
+passes is shown as listed but passed. Every check, and every coverage build and run,
 proof and mutant run inside a check, draws from one pool of as many job slots
 as the machine has cores, the longest first. The summary of `make ci` gives
 the wall and processor time of every check and of the whole run. `make synth`
