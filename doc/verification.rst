@@ -1638,105 +1638,67 @@ constraints.
 
 The unit's clock is 2,560 ps, with an estimated clock tree delay of 350 ps
 until the tree is built. A port that meets a flop of a neighbouring unit is
-timed against a virtual clock that arrives with the same 350 ps, so the
-neighbour's flop counts as if it sat on the unit's own tree. The following
-table lists the port delays.
+timed against the clock's arrival at one of the unit's own registers
+(``-reference_pin``), because the neighbour's flop sits on the same tree.
+Before the tree is built that arrival is the estimate, and after it the
+built tree's at each corner. The following table lists the port delays.
 
 =====================================  ===========  ===========
 Port                                   Max (ps)     Min (ps)
 =====================================  ===========  ===========
 input from a neighbouring unit         300          20
-output to a neighbouring unit          250          10
+output to a neighbouring unit          250          -10
 input that is a pin of the block       800          100
 output that is a pin of the block      800          -100
 =====================================  ===========  ===========
 
 Pins of the block are timed from the clock at the pin, as in the whole
 design. A combinational path through two units is timed only by the
-whole-design synthesis. The layouts in the next table were run while every
-port of a unit carried the delays of a block pin.
+whole-design synthesis.
 
-The following table lists the units laid out so far. Slack is the worst over
-both corners, with the corner of the worst path.
+The following table lists the layouts of the present RTL and constraints.
+Slack is the worst at the corner given. The cell counts are those placed,
+with tap cells and the buffers of timing repair. The macros of
+``isl_stream_id``, ``isl_dma``, ``isl_capture_packer``, ``isl_frer``,
+``isl_port_pipe`` and ``isl_frer_counts`` are ``fakeram7_256x256``, and those
+of the other units ``fakeregfile_128x64``.
 
-======================  ========  ==========  ===========  ===========  ============  ======
-Unit                    Cells     Routing     Setup (ps)   Hold (ps)    Equivalence   Result
-                                  violations
-======================  ========  ==========  ===========  ===========  ============  ======
-``isl_rx_port``         16,636    0           296.7 (WC)   15.1 (BC)    proved        closed
-``isl_port_time``       3,851     0           361.6 (WC)   16.4 (BC)    proved        closed
-``isl_stream_id``       80,825    0           69.0 (WC)    12.6 (BC)    proved        closed
-``isl_time_base``       54,985    0           131.6 (WC)   11.2 (BC)    proved        closed
-``isl_dma``             91,346    0           133.8 (WC)   8.5 (BC)     proved        closed
-``isl_regs``            21,044    0           340.6 (WC)   10.5 (BC)    proved        closed
-``isl_stats``           105,499   0           101.1 (WC)   17.0 (BC)    proved        closed
-``isl_event_merger``    60,266    7,871       414.6 (WC)   16.6 (BC)    not run       open
-``isl_lat_corr``        245,683   7,765       1.2 (WC)     9.9 (BC)     not run       open
-``isl_capture_packer``  246,427   0           -44.0 (WC)   15.2 (BC)    proved        open
-``isl_frer_counts``     203,735   0           304.9 (WC)   4.0 (BC)     proved        closed
-======================  ========  ==========  ===========  ===========  ============  ======
-
-``isl_rx_port``, ``isl_time_base``, ``isl_stats``, ``isl_lat_corr`` and
-``isl_capture_packer`` were laid out on the current RTL, with the receiver's split CRC step and
-judged-word copy and the servo's split pair sum. The other rows are of the RTL at the time of their
-runs.
+======================  ========  ======  ==========  ===========  ===========  ============  ======
+Unit                    Cells     Macros  Routing     Setup (ps)   Hold (ps)    Equivalence   Result
+                                          violations
+======================  ========  ======  ==========  ===========  ===========  ============  ======
+``isl_port_time``          3,551       0           0   401.0 (WC)    17.9 (BC)  proved        closed
+``isl_rx_port``           19,032       0           0   386.2 (WC)    17.3 (BC)  proved        closed
+``isl_regs``              20,554       0           0   700.4 (WC)    18.1 (BC)  proved        closed
+``isl_stream_id``         73,050      40           0   176.0 (WC)    14.4 (BC)  proved        closed
+``isl_event_merger``      50,621      64           0   308.7 (WC)     3.5 (BC)  proved        closed
+``isl_time_base``         55,268       0           0   164.0 (WC)    14.8 (BC)  proved        closed
+``isl_dma``               85,573       1           0   347.7 (WC)    16.5 (BC)  proved        closed
+``isl_stats``             94,862       4           0   267.6 (WC)     7.7 (BC)  proved        closed
+``isl_event_lane``       223,516      64           0   108.4 (WC)    29.5 (BC)  proved        closed
+``isl_capture_packer``   223,458      32           0   141.5 (WC)    13.8 (BC)  proved        closed
+``isl_lat_corr``         215,454      72           0   485.4 (WC)     4.7 (BC)  proved        closed
+``isl_frer``             621,968      96           0    44.1 (WC)    12.2 (BC)  proved        closed
+``isl_port_pipe``        279,000      20           0   105.6 (WC)     5.7 (BC)  proved        closed
+``isl_trigger_seq``      225,275       0           0   181.0 (WC)    15.7 (BC)  proved        closed
+``isl_frer_counts``      198,369      80           0   241.5 (WC)     0.3 (BC)  proved        closed
+======================  ========  ======  ==========  ===========  ===========  ============  ======
 
 ``isl_frer_counts`` is part of ``isl_frer`` and is not in the make variable
 ``PNR_UNITS``, so ``make pnr`` does not lay it out alone. Its row comes from
-``make pnr-unit UNIT=isl_frer_counts``.
+``make pnr-unit UNIT=isl_frer_counts``. ``isl_port_pipe`` is one port's
+pipeline, instantiated four times in the block.
 
-The first attempt at ``isl_port_time`` missed hold by 38.4 ps at BC. Its
-outputs leave flops directly, and the stock repair stopped at its buffer limit
-short of the 100 ps output hold. The hold repair after the clock tree
-(``pnr/hold_repair.tcl``) closed it in the second attempt. The first attempt
-at ``isl_regs`` stopped at pin placement, because its 2,716 ports did not fit
-the die edge at every second track. With pins on every track the second
-attempt closed. ``isl_event_merger`` places 64 macros in a core of
-53,000 um2, and its global route left 1,759 tracks of overflow. Its first
-attempt was stopped in detailed routing with 6,135 violations after five
-passes. The second attempt, at 25 % core utilization (``PNR_SETTINGS``), cut
-the overflow to 407 tracks but still had 7,871 violations after three passes,
-when it was stopped. Its row gives that attempt, with the slack after global
-routing. The unit is listed as not closed.
-
-``isl_lat_corr`` was laid out once, with its 72 register-file macros in the
-columns of ``pnr/macro_columns.tcl`` (eight columns of nine, one per lane bank
-or histogram macro column) in a core of 340 by 312 um. Its global route left
-767 tracks of overflow, with the worst gcells in the middle of the channel
-beside the first lane's banks. Detailed routing was stopped after five passes
-with 7,765 violations. Of these, 5,709 were M4 spacing violations between
-wires and the fixed shapes at the pin edges of five of the eight columns, and
-their number did not change from pass to pass. The pin edges of the other
-three columns had none. Two columns that face the same channel differ in
-this way, so the violations depend on the column and not only on the
-crowding of its channel. Their cause was not found, and no alignment of the
-columns to the routing tracks was seen to separate the clean columns from
-the others. The row gives the violations of the last pass and the slack
-after global routing. The unit is listed as not closed. ``isl_event_merger``
-uses the same macro and may fail for the same reason.
-
-``isl_capture_packer`` did not close in two attempts. The first, with the
-flow's own macro placement in a die of 510 by 510 um, routed every net with
-no violation and its netlist was proved equal to the RTL, but it missed setup
-by 44.0 ps at WC (181.0 ps in total). The clock tree's latency was 337 to
-624 ps, and hold repair padded the short input paths with about 106,000
-buffers. The worst path ran from the input ``dma_error`` through more than 25
-of them. The second attempt put the 32 macros in eight columns of four
-(``pnr/isl_capture_packer.mk``) at 55 % utilization, in a die of 435 by
-435 um, to shorten the tree. Its latency was still 283 to 578 ps, and hold
-repair after global routing found the rows full where its buffers had to go.
-It was stopped there, with 227 tracks of overflow. The row gives the first
-attempt, while ``make pnr-unit UNIT=isl_capture_packer`` now takes the
-settings of the second.
-
-``isl_port_pipe`` was not laid out. Its floorplan settings
-(``pnr/isl_port_pipe.mk``, five columns of four RAM macros) are in place, but
-at about 170,000 cells before repair it was not run in this release.
-
-The cell counts are those placed, with tap cells and the buffers of timing
-repair, with 40 macros in ``isl_stream_id``, one in ``isl_dma``, four in
-``isl_stats``, 72 in ``isl_lat_corr`` and 32 in ``isl_capture_packer``. The units ``isl_event_lane``,
-``isl_frer`` and ``isl_trigger_seq`` have not been laid out.
+The units with many macros place them in columns with
+``pnr/macro_columns.tcl`` from their own settings files (``pnr/<unit>.mk``).
+``isl_stream_id``, ``isl_dma``, ``isl_frer`` and ``isl_frer_counts`` use the
+flow's own macro placement at 40 % utilization. Border input paths lose up to
+43 ps of hold slack between global and detailed routing, because the routed
+clock tree reaches their capture flops later than the tree before routing.
+The hold repair after the clock tree (``pnr/hold_repair.tcl``) therefore
+keeps 20 ps in hand, 30 ps in ``isl_event_merger`` and 60 ps in
+``isl_event_lane``. With 40 ps, ``isl_event_lane`` ended at -3.0 ps on a
+border input into a source FIFO's write buffer.
 
 3.5 Netlist simulation
 ----------------------
@@ -1748,15 +1710,13 @@ after 64 more cycles the control outputs are sampled on each of 256 cycles.
 The AXI-Lite ready signals, ``m_axi_bready`` and ``pps_out`` must be known,
 and ``m_axi_awvalid``, ``m_axi_wvalid``, ``s_axil_bvalid``,
 ``s_axil_rvalid``, ``trig_out`` and ``irq`` must be low, because nothing is
-enabled. An ID register read must then return the ID. The test passed on a
-netlist of 1,633,674 cells. The same testbench with the resets never asserted
+enabled. An ID register read must then return the ID. The test passed on the
+netlist of the present RTL, 1,866,539 cells. The same testbench with the resets never asserted
 fails on unknown outputs, which shows that the check can fail.
 
 ``make test-gate-smoke`` runs the top-level smoke test on the same netlist,
-without the bound checkers, which name RTL signals. It passed with 1,532
-checks and 5 records in 14 minutes. Both tests ran on a
-netlist synthesized before the latest changes to the record lane, the parser
-and the record builder, so they must be repeated on a new ``make synth``.
+without the bound checkers, which name RTL signals. It passed on the same
+netlist with 1,487 checks and 4 records in 197 s.
 
 4 Not Run
 =========
@@ -1772,10 +1732,9 @@ Coverage of failing runs               runs that fail under Verilator alone add 
 Formal proofs                          every proof is bounded (2.4); the event lane's with two
                                        of its five sources delivering; FRER's at four streams
                                        with two of five slots
-Layout of four units                   ``isl_port_pipe``, ``isl_event_lane``, ``isl_frer`` and
-                                       ``isl_trigger_seq`` were not laid out, and
-                                       ``isl_event_merger``, ``isl_lat_corr`` and
-                                       ``isl_capture_packer`` did not close
+Layout of the whole block              units are laid out alone (3.4), and the top level,
+                                       with the paths that cross from one unit to another,
+                                       has not been laid out
 Timing of the clock crossings          the one-period bounds of the crossings are in the
                                        constraints, but the top level, where the crossings
                                        are, has not been laid out or timed against them

@@ -131,7 +131,7 @@ and `make pnr` run outside CI.
 
 ## Layout
 
-The whole design is about 1.65 million cells, so `make pnr` lays it out unit
+The whole design is about 1.87 million cells, so `make pnr` lays it out unit
 by unit on ASAP7 with the stock OpenROAD flow (`$FLOW_HOME`). Every unit
 is taken from one settings file (`pnr/config.mk`) and the block's constraints
 (`syn/isl_tsn_analyzer.sdc`). Its unit branch times the unit's clock at
@@ -212,13 +212,19 @@ measured each.
 | Layout of `isl_rx_port` alone, ASAP7, 2,560 ps, WC and BC | 19,032 cells placed, every net routed, no routing violation, worst setup slack 386.2 ps (WC), worst hold slack 17.3 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_rx_port` |
 | Layout of `isl_regs` alone, ASAP7, 2,560 ps, WC and BC | 20,554 cells placed, every net routed, no routing violation, worst setup slack 700.4 ps (WC), worst hold slack 18.1 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_regs` |
 | Layout of `isl_stream_id` alone, ASAP7, 2,560 ps, WC and BC | 73,050 cells placed with 40 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 176.0 ps (WC), worst hold slack 14.4 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stream_id` |
+| Layout of `isl_event_merger` alone, ASAP7, 2,560 ps, WC and BC | 50,621 cells placed with 64 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 308.7 ps (WC), worst hold slack 3.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_event_merger` |
 | Layout of `isl_time_base` alone, ASAP7, 2,560 ps, WC and BC | 55,268 cells placed, every net routed, no routing violation, worst setup slack 164.0 ps (WC), worst hold slack 14.8 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_time_base` |
 | Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 85,573 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 347.7 ps (WC), worst hold slack 16.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
+| Layout of `isl_stats` alone, ASAP7, 2,560 ps, WC and BC | 94,862 cells placed with 4 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 267.6 ps (WC), worst hold slack 7.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stats` |
+| Layout of `isl_event_lane` alone, ASAP7, 2,560 ps, WC and BC | 223,516 cells placed with 64 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 108.4 ps (WC), worst hold slack 29.5 ps (BC), routed netlist proved equal to the RTL; with 60 ps of hold kept in hand by its repair | `make pnr-unit UNIT=isl_event_lane` |
+| Layout of `isl_capture_packer` alone, ASAP7, 2,560 ps, WC and BC | 223,458 cells placed with 32 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 141.5 ps (WC), worst hold slack 13.8 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_capture_packer` |
+| Layout of `isl_lat_corr` alone, ASAP7, 2,560 ps, WC and BC | 215,454 cells placed with 72 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 485.4 ps (WC), worst hold slack 4.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_lat_corr` |
+| Layout of `isl_frer` alone, ASAP7, 2,560 ps, WC and BC | 621,968 cells placed with 96 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 44.1 ps (WC), worst hold slack 12.2 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_frer` |
+| Layout of `isl_port_pipe` alone, ASAP7, 2,560 ps, WC and BC | 279,000 cells placed with 20 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 105.6 ps (WC), worst hold slack 5.7 ps (BC), routed netlist proved equal to the RTL; one port, instantiated four times | `make pnr-unit UNIT=isl_port_pipe` |
 | Layout of `isl_trigger_seq` alone, ASAP7, 2,560 ps, WC and BC | 225,275 cells placed, every net routed, no routing violation, worst setup slack 181.0 ps (WC), worst hold slack 15.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_trigger_seq` |
-| Layout of `isl_frer_counts` alone, ASAP7, 2,560 ps, WC and BC | 198,369 cells placed with 80 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 241.5 ps (WC), worst hold slack 0.3 ps (BC), routed netlist proved equal to the RTL; the counter pipeline of `isl_frer` | `make pnr-unit UNIT=isl_frer_counts` |
-| Layout of `isl_stats` alone, ASAP7, 2,560 ps, WC and BC | not closed: 94,771 cells with 4 `fakeregfile_128x64` macros, every net routed, 457 routing violations at the macros' pin edges, setup 329.5 ps (WC), hold 14.2 ps (BC), routed netlist proved equal to the RTL; a second run with wider macro halos left 79 shorts at one macro's pin edge | `make pnr-unit UNIT=isl_stats` |
-| Top-level smoke test on the whole-design netlist of an earlier `make synth`, before the latest RTL changes | passed, 5 records and 1,532 checks | `make test-gate-smoke` |
-| Whole-design netlist of an earlier `make synth`, from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
+| Layout of `isl_frer_counts` alone, ASAP7, 2,560 ps, WC and BC | 198,369 cells placed with 80 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 241.5 ps (WC), worst hold slack 0.3 ps (BC), routed netlist proved equal to the RTL; the counter pipeline of `isl_frer`, laid out alone as well | `make pnr-unit UNIT=isl_frer_counts` |
+| Top-level smoke test on the whole-design netlist of `make synth` of the present RTL | passed, 4 records and 1,487 checks, in 197 s | `make test-gate-smoke` |
+| Whole-design netlist of `make synth` of the present RTL, from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
 | Mutants, 72 one-line faults drawn by script across the units (deliberate test bugs, applied to copies) | 61 killed, 7 proved equivalent (34, 35, 55, 61, 64, 69, 73), 4 waived (16, 18, 68, 72, `dv/mutants/waivers.txt`), none surviving outside the waivers; rows 61 and 64 are proved under a rule of the unit that feeds them, and that rule by its own proof below | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
 | Receive FIFO, depth 4, either clock stopped once at any step and for any length, also across a reset of the other side: words in order, none lost or read twice, no word from before a reset | no counterexample in 34 steps, bounded | `make formal-async_fifo-fifo_stop` |
@@ -274,15 +280,12 @@ but the following items of the known issues stand against a release:
 
 - The core clock does not meet 2,560 ps in the stricter path report of the
   whole design (by 258.5 ps, and the receive clocks by up to 96.8 ps), while
-  the synthesis estimate meets it with 118 ps to spare. Of the units that
-  `make pnr` takes, `isl_stats` did not close after this round's constraint
-  change, and `isl_event_merger`, `isl_lat_corr`, `isl_capture_packer`,
-  `isl_event_lane`, `isl_frer` and `isl_port_pipe` have not closed.
+  the synthesis estimate meets it with 118 ps to spare. Every unit that
+  `make pnr` takes closes alone, but the top level has not been laid out.
 - Two ports within about 25 ppm of the core clock can disagree by up to
   1.28 ns plus the lane quantization, over the 1.0 ns target.
 - The event lane loses events when the ports' LATCOMP differ by more than
   68 ns at line rate, against a target of every legal LATCOMP.
-- `make coverage` leaves one cover point of the test plan unhit.
 - Four mutant rows are waived against a limit of two.
 
 ## Known issues
@@ -333,23 +336,16 @@ but the following items of the known issues stand against a release:
   against the half hour and 240 processor minutes that CI aims at. This
   round added two coverage runs, a FIFO proof and ten top-level and
   integration tests.
-- The cover point of a gate closed at both octets with a list change inside
-  the frame (`cg_gate_state.cp_state.change_closed_closed`) is not hit, and
-  the Verilator run of the hidden-start test (seed 33) dropped one record of
-  port 0 in its builder that the simulator's run kept. That run passes
-  alone with this round's record buffer write order, whose starvation of
-  pool writes produced drops of the same kind, but the cause was not
-  confirmed. Only that run and that cover point are listed in
-  `dv/known_issues.txt`, so any other coverage failure fails the check.
-- Of the units that `make pnr` takes, `isl_port_time`, `isl_rx_port`,
-  `isl_regs`, `isl_stream_id`, `isl_time_base`, `isl_dma` and
-  `isl_trigger_seq` closed on this round's RTL and constraints, and so did
-  `isl_frer_counts`, the counter pipeline of `isl_frer`, with 0.3 ps of hold
-  slack. `isl_stats` did not close: its first run left 457 routing
-  violations at the pin edges of its four register-file macros, and a
-  second with wider macro halos 79 shorts between pin wires and the macros'
-  power rails. `isl_event_merger`, `isl_lat_corr`, `isl_capture_packer`,
-  `isl_event_lane`, `isl_frer` and `isl_port_pipe` have not closed.
+- The Verilator run of the hidden-start test (seed 33) once dropped one
+  record of port 0 in its builder that the simulator's run kept. It passes
+  with the record buffer's present write order, whose earlier starvation of
+  pool writes produced drops of the same kind, but that this was the cause
+  was not confirmed.
+- Every unit that `make pnr` takes closes alone, some with little hold
+  slack (`isl_frer_counts` 0.3 ps, `isl_event_merger` 3.5 ps, `isl_lat_corr`
+  4.7 ps at BC). Border input paths lose up to 43 ps of hold slack between
+  global and detailed routing, so the hold repair keeps a margin in hand
+  (60 ps in `isl_event_lane`, 30 ps in `isl_event_merger`, 20 ps elsewhere).
 - Units are laid out alone, so a combinational path through two units is not
   timed by any run. The packer's notice time output, which reaches the record
   lane's compare without a register, is such a path. The clock crossings sit
