@@ -239,9 +239,9 @@ measured each.
 | Record delay line: an END reaches the record stage exactly `ISL_ANL_LAT` cycles after it is taken | proved, unbounded (PDR) | `make formal-record_delay-end_after_lat` |
 | Receiver: no DATA entry is handed to the receive FIFO after it opens or the port leaves reset before a START | proved, unbounded (PDR) | `make formal-rx_port-start_first` |
 | FRER count request queue, 4 entries, six writes a cycle within the room: nothing dropped or invented, requests leave in order with their data | no counterexample in 13 cycles, bounded | `make formal-frer_counts-cq_order` |
-| Line and branch points of the RTL, 110 runs of the three top-level and 19 unit testbenches under Verilator | lines 97.8 %, branches 97.1 % (target 90 %); the hidden-start run failed, one record dropped by a builder that the simulator run keeps | `make coverage` |
-| Cover points of the test plan (`dv/cover/points.txt`) | 88 of 89 hit (target every one); `cg_gate_state.cp_state.change_closed_closed` not hit | `make coverage` |
-| Whole check, fresh clone, empty HOME, eight cores | 100 checks passed; the 3 listed known issues failed as listed; `make coverage` failed (one Verilator run and one cover point, listed since); 49 minutes of wall time and 335 minutes of processor time (aim 30 and 240) | `.ci/run` (`make ci`) |
+| Line and branch points of the RTL, 112 runs of the three top-level and 19 unit testbenches under Verilator | lines 98.0 % (1,898 of 1,936), branches 97.5 % (3,198 of 3,280), every run passed (target 90 %) | `make coverage` |
+| Cover points of the test plan (`dv/cover/points.txt`) | 89 of 89 hit (target every one) | `make coverage` |
+| Whole check, fresh clone, empty HOME, eight cores | 116 checks passed, none failed; the 2 listed known issues failed as listed; 21 minutes of wall time and 153 minutes of processor time (aim 30 and 240) | `.ci/run` (`make ci`) |
 
 The following table lists the cells, flops and macros of each unit in the
 whole-design run of the synthesis row above (`make synth`). Per-port units
@@ -331,11 +331,6 @@ but the following items of the known issues stand against a release:
   not RAM wrappers, because they are compared or read at several places in one
   cycle. The design document's section on flop arrays gives the reason for
   each of the other large flop groups.
-- `make ci` took 49 minutes of wall time and 335 minutes of processor time
-  in the `.ci/run` of the previous round, from a fresh clone on eight cores,
-  against the half hour and 240 processor minutes that CI aims at. This
-  round added two coverage runs, a FIFO proof and ten top-level and
-  integration tests.
 - The Verilator run of the hidden-start test (seed 33) once dropped one
   record of port 0 in its builder that the simulator's run kept. It passes
   with the record buffer's present write order, whose earlier starvation of
