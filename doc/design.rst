@@ -164,12 +164,17 @@ to the receive domain. ``cfg_valid`` pulses once for every new word. After a
 reset of the receive domain alone it pulses in the second cycle after the reset
 ends with the last word delivered before it, and once more with the newest word
 when the handshake has completed. A core reset clears the kept word, so after
-it only the handshake delivers. After a core reset the core side starts no
-handshake until the receive domain's copy of that reset has released, because
-a stopped receive clock keeps a request from before the reset in its
-synchronizer, and the held word must not change under it. Such a request is
-taken in the first receive cycles after the clock returns, as it would be in
-the first cycles after the reset with the clock running.
+it only the handshake delivers.
+
+The receive domain's copy of the core reset (``kept_rst_n``) also clears the
+request synchronizer. The copy asserts at once, even while the receive clock is
+stopped, so a request from before the reset that waits in the first flop is
+dropped at the first receive edge after the reset, or after the clock returns.
+A request already in the second flop is taken at that edge, and the receiver
+holds that word as pending until its FIFO closes and drops it (3.3). The core
+side starts no handshake until the copy has released, so the held word stays
+stable under such a request. Once the FIFO has closed, only the newest word is
+delivered.
 
 The receiver holds the word as pending. A port whose enable bit is clear
 writes no entry.

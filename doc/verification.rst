@@ -686,8 +686,9 @@ async_fifo_stop       the FIFO with its reset synchronizers as in the block: a
 time_base             PTP time, set, steps with the step lead and of offset 0, slew,
                       1PPS, servo
 bus_sync, ram         configuration crossing, a core reset while the receive
-                      clock is stopped with a request in its synchronizer, RAM
-                      wrappers against their macros
+                      clock is stopped with a request in its synchronizer, with
+                      no word from before the reset delivered when the request
+                      waited in the first flop, RAM wrappers against their macros
 record_builder        records, drops, filter with comparators, analysis fields, the
                       time left code over every exponent and at saturation,
                       bank of each START, two applies without a START between them,

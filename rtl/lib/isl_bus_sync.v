@@ -115,11 +115,17 @@ module isl_bus_sync #(
       .rst_out_n(kept_rst_n)
   );
 
+  // The source's reset also clears the request synchronizer. A stopped
+  // destination clock would otherwise keep a request from before that reset
+  // and take the old word when it returns. The source's copy is already low
+  // at the first edge after the clock returns.
+  wire req_rst_n = dst_rst_n && kept_rst_n;
+
   isl_sync2 #(
       .WIDTH(1)
   ) u_dst_sync (
       .clk  (dst_clk),
-      .rst_n(dst_rst_n),
+      .rst_n(req_rst_n),
       .d    (req_reg),
       .q    (req_sync)
   );

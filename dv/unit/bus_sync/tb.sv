@@ -69,6 +69,7 @@ module tb;
     int  first_after_reset;
     bit  await_first;
     int  prior_pulses;
+    int  oldest_allowed;
     longint cycle;
 
     task automatic check(input bit ok, input string what);
@@ -93,6 +94,7 @@ module tb;
             check(have, "delivery before any value was sent");
             check(seq <= newest, $sformatf("delivered %0d, newest is %0d", seq, newest));
             check(seq >= last_seen, $sformatf("delivered %0d after %0d", seq, last_seen));
+            check(seq >= oldest_allowed, $sformatf("delivered %0d from before a source reset", seq));
             check(dst_data[31:0] == value_low(seq), $sformatf("data of %0d corrupted", seq));
             if (await_first) first_after_reset = seq;
             await_first = 1'b0;
@@ -178,6 +180,7 @@ module tb;
         pulses = 0;
         await_first = 1'b0;
         first_after_reset = 0;
+        oldest_allowed = 0;
         cycle = 0;
         repeat (5) @(posedge src_clk);
         dst_rst_n = 1'b1;
@@ -285,6 +288,44 @@ module tb;
             repeat (80) @(posedge dst_clk);
             check(last_seen == newest, "newest value after a source reset in a destination clock stop");
             settle("source reset in a destination clock stop");
+        end
+
+        // Source reset while the destination clock is stopped with a request
+        // in the first synchronizer flop only. After the clock returns the
+        // destination delivers the value sent after the reset, or nothing if
+        // none was sent, and never the value from before it.
+        for (int i = 0; i < 8; i++) begin
+            bit resend;
+            resend = (i % 2 == 0);
+            send();
+            wait (u_dut.u_dst_sync.meta_reg);
+            @(negedge dst_clk);
+            dst_hold = 1'b1;
+            check(u_dut.u_dst_sync.meta_reg && !u_dut.req_sync, "stop with the request in the first flop");
+            repeat ($urandom_range(1, 40)) @(posedge src_clk);
+            #0.1;
+            src_rst_n = 1'b0;
+            repeat ($urandom_range(3, 23)) @(posedge src_clk);
+            #0.1;
+            src_rst_n = 1'b1;
+            have = 1'b0;
+            oldest_allowed = newest + 1;
+            if (resend) begin
+                repeat ($urandom_range(0, 3)) @(posedge src_clk);
+                send();
+            end
+            repeat ($urandom_range(20, 400)) @(posedge src_clk);
+            prior_pulses = pulses;
+            last_seen = 0;
+            dst_hold = 1'b0;
+            repeat (80) @(posedge dst_clk);
+            check(pulses == prior_pulses + (resend ? 1 : 0),
+                  $sformatf("%0d deliveries after a source reset in a clock stop, %s value sent after it",
+                            pulses - prior_pulses, resend ? "one" : "no"));
+            if (resend) check(last_seen == newest, "newest value after a source reset in a clock stop");
+            if (!resend) send();
+            settle("source reset in a clock stop, first flop");
+            oldest_allowed = 0;
         end
 
         $display("INFO checks %0d errors %0d deliveries %0d values %0d", checks, errors, pulses, sent);
