@@ -283,9 +283,36 @@ sampled.
 The servo computes each correction from one sample and relies on its being
 applied at the port's next sample instant. The correction must therefore cross
 after the mark of the sample it answers and before the next sample instant, and
-only one may cross in that window. A servo restarted by a core reset clears its
-toggle and sends the all-zero word, which may replace a correction still
-pending at the port, because acquisition follows.
+only one may cross in that window.
+
+A core reset restarts the servo with its toggle low. The port time counter
+learns of it through ``core_rst_n``, a copy of the core reset that a reset
+synchronizer in the top level makes on the receive clock, so the unit itself
+stays on one clock. While that copy is asserted the toggle synchronizer, the
+last toggle seen and the pending flag are held clear, and no correction is
+taken or applied. The copy asserts at once, even while the receive clock is
+stopped, so a correction sent before the reset is never applied after it,
+whether it was pending or still crossing. The counter and its increment keep
+running, and the servo acquires the port again (section 4.7 of the
+specification).
+
+The following table lists the ports of ``isl_port_time``.
+
+=====================  =========  =====================================================
+Port                   Direction  Description
+=====================  =========  =====================================================
+``clk``                in         receive clock of the port
+``rst_n``              in         receive reset, from the port's reset synchronizer
+``core_rst_n``         in         core reset, synchronized to ``clk`` by
+                                  ``isl_reset_sync`` (asynchronous assert)
+``time_ns``            out        port time, ns
+``time_frac``          out        port time, fraction of a ns (2^-16 ns)
+``time_locked``        out        lock flag of the last applied correction
+``srv_mark``           out        toggles at every sample instant
+``srv_stamp``          out        port time of the last sample instant
+``srv_corr_toggle``    in         toggles with every correction word
+``srv_corr_data``      in         correction word, stable when the toggle changes
+=====================  =========  =====================================================
 
 4 Core capture path
 ===================

@@ -390,11 +390,15 @@ quarter core period, because the phase drifts from one quarter to the other
 between the first two flips. Clock jitter can make the catching edge change
 back and forth for a few samples around a flip, so a flip within 32 samples of
 the previous one is ignored. A port whose sampled error exceeds 4 ns (clock
-lost, or a core reset alone) is acquired again. The lock flag ``port_locked``,
-and ``time_locked`` in the receive domain, is set at the second beat flip, or
-4,096 samples (335 us) after acquisition when no second flip has come. It is
-cleared by a port reset and by acquisition. The receiver marks every mPacket
-that starts while ``time_locked`` is low (section 3.4). The lock reaches
+lost, or a core reset alone) is acquired again. A correction that waits at the
+port, or is still crossing to it, is dropped when a core reset reaches the
+receive domain, also while the receive clock is stopped. After a core reset the
+port time and ``time_locked`` therefore change only with corrections sent after
+it. The lock flag ``port_locked``, and ``time_locked`` in the receive domain, is
+set at the second beat flip, or 4,096 samples (335 us) after acquisition when
+no second flip has come. It is cleared by a port reset and by acquisition. The
+receiver marks every mPacket that starts while ``time_locked`` is low (section
+3.4). The lock reaches
 ``time_locked`` with a later correction, up to two sample periods (64 receive
 cycles) after ``port_locked`` is set, so an mPacket that starts in that time
 is still marked.

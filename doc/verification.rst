@@ -684,7 +684,9 @@ async_fifo_stop       the FIFO with its reset synchronizers as in the block: a
                       side closed while the write clock is stopped, and every
                       later word read once and in order
 time_base             PTP time, set, steps with the step lead and of offset 0, slew,
-                      1PPS, servo
+                      1PPS, servo, a core reset while a receive clock is stopped
+                      with a correction pending or in either synchronizer flop,
+                      with no correction from before the reset applied
 bus_sync, ram         configuration crossing, a core reset while the receive
                       clock is stopped with a request in its synchronizer, with
                       no word from before the reset delivered when the request

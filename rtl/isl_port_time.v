@@ -8,6 +8,7 @@
 module isl_port_time (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        core_rst_n,
     output wire [       `ISL_NS_W-1:0] time_ns,
     output wire [     `ISL_FRAC_W-1:0] time_frac,
     output wire                        time_locked,
@@ -32,18 +33,25 @@ module isl_port_time (
   reg                        corr_pending_reg;
   reg  [`ISL_SRV_CORR_W-1:0] corr_reg;
   wire                       corr_arrive;
+  wire                       intake_rst_n;
+
+  // A core reset restarts the servo with its toggle low, so the intake
+  // clears with it and drops a pending correction. The core reset's copy is
+  // low from before the first edge after a stopped clock returns, so a
+  // correction sent before that reset is neither taken nor applied.
+  assign intake_rst_n = rst_n && core_rst_n;
 
   isl_sync2 #(
       .WIDTH(1)
   ) u_corr_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(intake_rst_n),
       .d    (srv_corr_toggle),
       .q    (toggle_sync)
   );
 
   // Toggles that were in flight across the reset are absorbed while settling.
-  assign corr_arrive = (settle_reg == SETTLE) && (toggle_sync != toggle_seen_reg);
+  assign corr_arrive = core_rst_n && (settle_reg == SETTLE) && (toggle_sync != toggle_seen_reg);
 
   // Sample schedule
   reg  [PERIOD_W-1:0] phase_reg;
@@ -59,17 +67,23 @@ module isl_port_time (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      toggle_seen_reg  <= 1'b0;
-      settle_reg       <= 3'd0;
-      corr_pending_reg <= 1'b0;
-      phase_reg        <= {PERIOD_W{1'b0}};
+      settle_reg <= 3'd0;
+      phase_reg  <= {PERIOD_W{1'b0}};
     end else begin
-      toggle_seen_reg <= toggle_sync;
-      phase_reg       <= phase_reg + 1'b1;
+      phase_reg <= phase_reg + 1'b1;
 
       if (settle_reg != SETTLE) begin
         settle_reg <= settle_reg + 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!intake_rst_n) begin
+      toggle_seen_reg  <= 1'b0;
+      corr_pending_reg <= 1'b0;
+    end else begin
+      toggle_seen_reg <= toggle_sync;
 
       if (corr_arrive) begin
         corr_pending_reg <= 1'b1;
@@ -88,7 +102,7 @@ module isl_port_time (
   wire [     79:0] delta;
   reg              locked_reg;
 
-  assign apply   = mark_now && corr_pending_reg;
+  assign apply   = mark_now && corr_pending_reg && core_rst_n;
   assign inc_now = (apply && corr_reg[`ISL_CORR_LOAD_INC]) ? corr_reg[`ISL_CORR_INC] : inc_reg;
   assign delta   = apply ? corr_reg[`ISL_CORR_DELTA] : 80'd0;
 

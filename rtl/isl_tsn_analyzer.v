@@ -306,6 +306,7 @@ module isl_tsn_analyzer (
   generate
     for (p = 0; p < P; p = p + 1) begin : g_port
       wire                   rx_rst_local_n;
+      wire                   core_rst_local_n;
       wire [  `ISL_NS_W-1:0] port_time_ns;
       wire [`ISL_FRAC_W-1:0] port_time_frac;
       wire                   port_time_locked;
@@ -335,10 +336,18 @@ module isl_tsn_analyzer (
           .q    (port_up[p])
       );
 
+      // Core reset seen by the port time counter
+      isl_reset_sync u_core_rst_to_rx (
+          .clk      (rx_clk[p]),
+          .rst_in_n (core_rst_sync_n),
+          .rst_out_n(core_rst_local_n)
+      );
+
       // Port time
       isl_port_time u_port_time (
           .clk            (rx_clk[p]),
           .rst_n          (rx_rst_local_n),
+          .core_rst_n     (core_rst_local_n),
           .time_ns        (port_time_ns),
           .time_frac      (port_time_frac),
           .time_locked    (port_time_locked),

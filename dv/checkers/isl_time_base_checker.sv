@@ -269,9 +269,8 @@ module isl_port_time_checker (
   // The servo computes each correction from one sample and expects it to be
   // applied at the port's next sample instant. A correction must therefore
   // arrive after the mark of the sample it answers and before the next
-  // sample instant, and at most one may arrive in that window. A servo
-  // restarted by a core reset clears its toggle and sends the null word,
-  // which may replace a pending correction because acquisition follows.
+  // sample instant, and at most one may arrive in that window. A restarted
+  // servo clears its toggle over the null word, which is allowed at any time.
   bit window_reg = 1'b0;
   int slack_reg = 0;
   int slack_min = PERIOD;

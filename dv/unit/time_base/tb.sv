@@ -32,8 +32,11 @@ module tb;
 
     // Each receive clock keeps its own edge schedule in real time, so a
     // frequency offset of a few ppm is exact to the femtosecond. Every edge
-    // then moves by up to RX_JITTER either way.
+    // then moves by up to RX_JITTER either way. A held clock stops low, as in
+    // a cut, and its schedule runs on.
     localparam real RX_JITTER = 0.003;
+
+    bit rx_hold[P];
 
     for (genvar gp = 0; gp < P; gp++) begin : g_rx_clk
         initial begin
@@ -44,7 +47,7 @@ module tb;
             forever begin
                 jitter = RX_JITTER * (real'($urandom_range(0, 2000)) / 1000.0 - 1.0);
                 #(rx_next_edge[gp] + jitter - $realtime);
-                rx_clk[gp] = !rx_clk[gp];
+                if (rx_clk[gp] || !rx_hold[gp]) rx_clk[gp] = !rx_clk[gp];
                 rx_next_edge[gp] = rx_next_edge[gp] + rx_period[gp] / 2.0;
             end
         end
@@ -83,6 +86,7 @@ module tb;
     logic                              irq;
 
     logic [P-1:0]                      rx_rst_local_n;
+    logic [P-1:0]                      core_rst_local_n;
     logic [P*`ISL_NS_W-1:0]            port_ns;
     logic [P*`ISL_FRAC_W-1:0]          port_frac;
     logic [P-1:0]                      port_time_locked;
@@ -132,6 +136,12 @@ module tb;
             .rst_out_n(rx_rst_local_n[gp])
         );
 
+        isl_reset_sync u_core_rst_to_rx (
+            .clk      (rx_clk[gp]),
+            .rst_in_n (core_rst_sync_n),
+            .rst_out_n(core_rst_local_n[gp])
+        );
+
         isl_sync2 #(
             .WIDTH(1)
         ) u_port_up_sync (
@@ -144,6 +154,7 @@ module tb;
         isl_port_time u_port_time (
             .clk            (rx_clk[gp]),
             .rst_n          (rx_rst_local_n[gp]),
+            .core_rst_n     (core_rst_local_n[gp]),
             .time_ns        (port_ns[gp*`ISL_NS_W +: `ISL_NS_W]),
             .time_frac      (port_frac[gp*`ISL_FRAC_W +: `ISL_FRAC_W]),
             .time_locked    (port_time_locked[gp]),

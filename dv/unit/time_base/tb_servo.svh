@@ -152,6 +152,131 @@
         check(status[`ISL_TB_ST_LOCKED] == port_locked, "STATUS.LOCKED");
     endtask
 
+    // -------------------------------------------------------------------------
+    // Core reset during a receive clock cut
+    // -------------------------------------------------------------------------
+    // After a first core reset the servo acquires every port again. The port's
+    // clock is stopped with that acquisition pending at the port (variant 0),
+    // in the first flop of its toggle synchronizer (1) or in the second (2),
+    // and a second core reset follows. Variant 3 takes the acquisition that
+    // follows a cut instead, timed so that the toggle falls and the servo's
+    // reset does not change it. The acquisition was sent before the core
+    // reset, so it must not be applied. The servo answers no sample before the
+    // clock returns, and applies its first answer no sooner than the second
+    // sample instant after it, so for the first 32 edges the port time advances
+    // by its increment alone and keeps its lock flag.
+    localparam int CUT_EDGES = 32;
+    localparam real STEP_TOLERANCE = 0.005;
+
+    logic [P-1:0] intake_pending;
+    logic [P-1:0] intake_first;
+    logic [P-1:0] intake_second;
+    logic [P-1:0] intake_seen;
+
+    for (genvar gp = 0; gp < P; gp++) begin : g_intake
+        assign intake_pending[gp] = g_port[gp].u_port_time.corr_pending_reg;
+        assign intake_first[gp]   = g_port[gp].u_port_time.u_corr_sync.meta_reg[0];
+        assign intake_second[gp]  = g_port[gp].u_port_time.u_corr_sync.sync_reg[0];
+        assign intake_seen[gp]    = g_port[gp].u_port_time.toggle_seen_reg;
+    end
+
+    function automatic real port_value(input int port);
+        return real'(port_ns[port*`ISL_NS_W +: `ISL_NS_W])
+             + real'(port_frac[port*`ISL_FRAC_W +: `ISL_FRAC_W]) / 65536.0;
+    endfunction
+
+    task automatic cut_core_reset(input int port, input int variant, input real ppm);
+        logic  toggle_sent;
+        bit    locked_before;
+        bit    placed;
+        real   time_last;
+        real   time_now_port;
+        real   step;
+        real   worst_step;
+        int    jumps;
+        int    lock_changes;
+        string name;
+
+        name = (variant == 0) ? "pending" : (variant == 1) ? "first flop" :
+               (variant == 2) ? "second flop" : "pending, toggle low";
+        phase_name = $sformatf("cut core reset, %s", name);
+        locked_before = port_time_locked[port];
+        check(locked_before === 1'b1, $sformatf("port %0d locked before the %s case", port, name));
+
+        // First core reset, or a cut begun once the port holds a high toggle,
+        // and the acquisition that answers it
+        if (variant < 3) begin
+            core_rst_n = 1'b0;
+            #(CORE_PERIOD * 6.0);
+            core_rst_n = 1'b1;
+            model_offset = 0;
+            model_epoch = 0;
+            wait (core_rst_sync_n === 1'b1);
+        end else begin
+            wait (srv_corr_toggle[port] === 1'b1 && intake_seen[port] === 1'b1);
+            @(negedge rx_clk[port]);
+            rx_hold[port] = 1'b1;
+            #(CORE_PERIOD * real'($urandom_range(1000, 3000)));
+            rx_hold[port] = 1'b0;
+        end
+        @(posedge core_clk);
+        toggle_sent = !srv_corr_toggle[port];
+        wait (srv_corr_toggle[port] === toggle_sent);
+
+        // Stop the clock with the acquisition at the chosen point
+        case (variant)
+            0, 3: wait (intake_pending[port] === 1'b1);
+            1: wait (intake_first[port] === toggle_sent);
+            default: wait (intake_second[port] === toggle_sent);
+        endcase
+        @(negedge rx_clk[port]);
+        rx_hold[port] = 1'b1;
+        case (variant)
+            0, 3: placed = intake_pending[port];
+            1: placed = intake_first[port] == toggle_sent && intake_second[port] != toggle_sent;
+            default: placed = intake_second[port] == toggle_sent && intake_seen[port] != toggle_sent;
+        endcase
+        check(placed, $sformatf("port %0d acquisition %s when its clock stopped", port, name));
+        time_last = port_value(port);
+
+        // Second core reset during the cut
+        #(CORE_PERIOD * real'($urandom_range(300, 800)));
+        core_rst_n = 1'b0;
+        #(CORE_PERIOD * real'($urandom_range(3, 23)));
+        core_rst_n = 1'b1;
+        model_offset = 0;
+        model_epoch = 0;
+        #(CORE_PERIOD * real'($urandom_range(1000, 3000)));
+
+        // The clock returns
+        jumps = 0;
+        lock_changes = 0;
+        worst_step = 0.0;
+        rx_hold[port] = 1'b0;
+        repeat (CUT_EDGES) begin
+            @(posedge rx_clk[port]);
+            #0.001;
+            time_now_port = port_value(port);
+            step = time_now_port - time_last;
+            if (step - CORE_PERIOD > STEP_TOLERANCE || CORE_PERIOD - step > STEP_TOLERANCE) begin
+                jumps++;
+                worst_step = step;
+            end
+            if (port_time_locked[port] !== locked_before) lock_changes++;
+            time_last = time_now_port;
+        end
+        check(jumps == 0, $sformatf("port %0d %s: %0d edges stepped after the cut, the last by %.3f ns",
+                                    port, name, jumps, worst_step));
+        check(lock_changes == 0, $sformatf("port %0d %s: lock flag changed within %0d edges of the cut",
+                                           port, name, CUT_EDGES));
+
+        // The servo acquires the port again
+        #(SETTLE_NS);
+        measure_start(port);
+        #(MEASURE_NS / 6.0);
+        measure_end(port, ppm, $sformatf("cut-core-reset-%0d", variant));
+    endtask
+
     task automatic run_servo();
         real group[P];
 
@@ -190,6 +315,9 @@
         for (int p = 0; p < P; p++) measure_start(p);
         #(MEASURE_NS);
         for (int p = 0; p < P; p++) measure_end(p, group[p], "core-reset");
+
+        // Core reset while a receive clock is stopped
+        for (int v = 0; v < 4; v++) cut_core_reset(v, v, group[v]);
 
         group = '{25.0, -25.0, 10.0, -10.0};
         servo_group(group, "group2");
