@@ -115,10 +115,11 @@ module isl_bus_sync #(
       .rst_out_n(kept_rst_n)
   );
 
-  // The source's reset also clears the request synchronizer. A stopped
-  // destination clock would otherwise keep a request from before that reset
-  // and take the old word when it returns. The source's copy is already low
-  // at the first edge after the clock returns.
+  // The source's reset also clears the request synchronizer, and nothing is
+  // taken while its copy is low. A stopped destination clock would otherwise
+  // keep a request from before that reset and take the old word when it
+  // returns. The copy is already low at the first edge after the clock
+  // returns, whichever flop the request had reached.
   wire req_rst_n = dst_rst_n && kept_rst_n;
 
   isl_sync2 #(
@@ -131,7 +132,7 @@ module isl_bus_sync #(
   );
 
   // A request still high from before the reset is ignored until it drops.
-  assign take   = req_sync && armed_reg && !ack_reg;
+  assign take   = req_sync && armed_reg && !ack_reg && kept_rst_n;
   assign replay = kept_reg && !dst_up_reg;
 
   always @(posedge dst_clk) begin
