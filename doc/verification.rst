@@ -415,6 +415,12 @@ Target                          What it checks                                  
 ``test-top-longmix``            four ports at line rate, 5% long frames, no drop    record buffer
 ``test-top-longmix-ideal``      the same against a host that takes every beat       record buffer
 ``test-top-cut-reset``          core reset while a receive clock is stopped         receive FIFO
+``test-top-cut-apply``          receive clock of port 2 stopped 2 to 10 core        receiver,
+                                cycles after the W handshake of the first apply     configuration
+                                after reset, a core reset during the cut and port   crossing
+                                2 set up disabled, after which port 2 has no
+                                record, the other ports have every frame once with
+                                no drop, and port 2 records again once enabled
 ``test-model``                  the analysis model against hand-computed cases      environment
                                 (CRC-64 check value, hashes, fragment-count wrap,
                                 truncated and extended last cycles, changes and

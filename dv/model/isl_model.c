@@ -2268,6 +2268,16 @@ double isl_model_marker_octets(void)
     return octets;
 }
 
+/* Records the model expects of a port, filtered ones left out */
+int isl_model_expected(int port)
+{
+    int count = 0;
+    int i;
+    for (i = 0; i < queue[port].count; i++)
+        if (queue[port].rec[i].state != ST_FILTERED) count++;
+    return count;
+}
+
 int isl_model_errors(void) { return errors; }
 int isl_model_checks(void) { return checks; }
 

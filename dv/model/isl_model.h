@@ -61,6 +61,7 @@ void     isl_model_absolute_check(int enable);
 void     isl_model_strict_markers(int enable);
 double   isl_model_pair(int port_a, int port_b, int report);
 double   isl_model_port_error(int port);
+int      isl_model_expected(int port);
 int      isl_model_errors(void);
 int      isl_model_checks(void);
 double   isl_model_stat(int which);

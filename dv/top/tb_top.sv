@@ -549,6 +549,7 @@ module tb_top;
   longint          records_parsed;
   longint          record_octets;
   longint          frame_records;
+  longint          port_frames[PORTS];
   int              line_records[PORTS];
   real             last_progress_fs;
 
@@ -634,6 +635,7 @@ module tb_top;
         record_octets += length;
         last_record_ns = u_mem.read_word(base + offset + 8);
         if (kind == `ISL_REC_FRAME) frame_records++;
+        if (kind == `ISL_REC_FRAME) port_frames[word0[21:20]]++;
         if (kind == `ISL_REC_LINE) line_records[word0[21:20]]++;
         if (count == 1 && expect_marker_first) begin
           check(kind == `ISL_REC_DROP && word0[31:28] == `ISL_DROP_DMA_ERROR,
@@ -2046,6 +2048,8 @@ module tb_top;
 
   `include "tb_top_load.svh"
 
+  `include "tb_top_cut.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -2105,6 +2109,7 @@ module tb_top;
       "preempt_errors": test_preempt_errors();
       "longmix":      test_longmix();
       "cut_reset":    test_cut_reset();
+      "cut_apply":    test_cut_apply();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

@@ -30,7 +30,7 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-preempt-errors test-top-adopt-pending \
              test-top-adopt-restart test-top-step-zero test-top-port-ctrl-bits \
              test-top-line-idle test-top-adopt-split test-top-longmix test-top-longmix-ideal \
-             test-top-cut-reset
+             test-top-cut-reset test-top-cut-apply
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -165,6 +165,11 @@ test-top-longmix-ideal:
 # Core reset while port 2's receive clock is stopped between mPackets
 test-top-cut-reset:
 	$(call top_run,cut_reset,37,)
+
+# Port 2's receive clock stops 2 to 10 core cycles after the first apply
+# after reset, one round for each offset, and the core is reset during the cut
+test-top-cut-apply:
+	$(call top_run,cut_apply,40,+max_cycles=2000000)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
