@@ -167,14 +167,12 @@ when the handshake has completed. A core reset clears the kept word, so after
 it only the handshake delivers.
 
 The receive domain's copy of the core reset (``kept_rst_n``) also clears the
-request synchronizer. The copy asserts at once, even while the receive clock is
-stopped, so a request from before the reset that waits in the first flop is
-dropped at the first receive edge after the reset, or after the clock returns.
-A request already in the second flop is taken at that edge, and the receiver
-holds that word as pending until its FIFO closes and drops it (3.3). The core
-side starts no handshake until the copy has released, so the held word stays
-stable under such a request. Once the FIFO has closed, only the newest word is
-delivered.
+request synchronizer, and no word is taken while it is asserted. The copy
+asserts at once, even while the receive clock is stopped, so a request from
+before the reset is dropped at the first receive edge after the reset, or after
+the clock returns, whichever flop it had reached. The core side starts no
+handshake until the copy has released, so after a core reset only the newest
+word is delivered.
 
 The receiver holds the word as pending. A port whose enable bit is clear
 writes no entry.

@@ -398,10 +398,9 @@ it. The lock flag ``port_locked``, and ``time_locked`` in the receive domain, is
 set at the second beat flip, or 4,096 samples (335 us) after acquisition when
 no second flip has come. It is cleared by a port reset and by acquisition. The
 receiver marks every mPacket that starts while ``time_locked`` is low (section
-3.4). The lock reaches
-``time_locked`` with a later correction, up to two sample periods (64 receive
-cycles) after ``port_locked`` is set, so an mPacket that starts in that time
-is still marked.
+3.4). The lock reaches ``time_locked`` with a later correction, up to two
+sample periods (64 receive cycles) after ``port_locked`` is set, so an mPacket
+that starts in that time is still marked.
 
 Below about 25 ppm less than two beat flips fit in 100 us, and at 0 ppm none
 ever comes. A static phase smaller than half a core period cannot be observed
