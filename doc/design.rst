@@ -477,6 +477,18 @@ sending it, and the packer counts the records of every buffer not yet done, and
 of every record that arrives until the DMA runs again, as dropped. The first
 record after the restart is the drop marker, at the start of a new buffer.
 
+In the other direction, the packer's ``buf_open`` is high while it holds an open
+buffer or a close that the DMA has not yet taken (``used_reg`` not 0 or
+``close_owed_reg`` set). Its flop is loaded from the next state of those two
+registers, so it rises in the cycle after the first record is placed and falls
+in the cycle after the close handshake, with no cycle of lag. It leaves the
+packer straight from that flop, as the path into the DMA crosses a unit
+border. The DMA registers combine it with RUN, and while RUN is 0 STATUS.IDLE
+and the stopped state that gates CLEAR and the writes of BUF_SIZE, CMPL_BASE
+and CMPL_SIZE wait for it to fall. The DMA's own terms then hold IDLE at 0 from
+the close until the buffer's completion is written, so IDLE has no gap between
+the two.
+
 5 Wrappers
 ==========
 

@@ -1827,9 +1827,20 @@ buffer close it receives, as long as descriptors are posted, so no committed
 record is lost. STATUS.IDLE is set when staging holds no committed line, no
 buffer is in progress, no burst or entry is outstanding and no ``dma_buf_done``
 pulse is owed. A buffer is in progress from its first burst, or from its close
-when that comes first, until its completion is written. Records of an open
-buffer that do not yet fill a 64-octet line are not committed, so IDLE can be 1
-while they wait.
+when that comes first, until its completion is written. While RUN is set,
+records of an open buffer that do not yet fill a 64-octet line are not
+committed, so IDLE can be 1 while they wait.
+
+While RUN is 0, IDLE also waits for the packer. The packer drives ``buf_open``
+high from the cycle after it places the first record of a buffer until the
+cycle after the DMA takes that buffer's close, and IDLE is 0 while RUN is 0 and
+``buf_open`` is 1. When RUN is cleared while a buffer is open, or while the
+packer places a record in the cycle in which the write of CTRL is taken, IDLE
+is therefore 0 from the next cycle until the completion of that buffer has been
+written. RUN 0 with IDLE 1 means that nothing more will be written to host
+memory. After a DMA error the open buffer is lost (8.6), so ``buf_open`` falls
+in the cycle after the ``dma_error`` pulse, or, while a close is owed, in the
+cycle after that close is taken or staging restarts, whichever comes first.
 
 9.8 Reset
 ---------
@@ -2389,7 +2400,8 @@ Bit    Name        Description
 1      ERROR       an error response stopped the DMA (9.6)
 3:2    ERROR_RESP  response code of the first error response
 4      ERROR_CMPL  the first error response was to a completion burst
-5      IDLE        no committed line, no buffer in progress, nothing outstanding
+5      IDLE        no committed line, no buffer in progress, nothing outstanding,
+                   and with RUN 0 the packer's ``buf_open`` low (9.7)
 6      HALTED      error drain finished, ``dma_error`` has pulsed
 =====  ==========  ==============================================================
 

@@ -66,6 +66,7 @@ module isl_capture_packer (
     input  wire                                  dma_running,
     input  wire                                  dma_buf_done,
     input  wire                                  dma_error,
+    output wire                                  buf_open,
     // status
     output wire [  `ISL_PK_CNT_N*`ISL_CNT_W-1:0] counters
 );
@@ -783,6 +784,31 @@ module isl_capture_packer (
 
   // Record times come with the lane items.
   wire unused_inputs = &{1'b0, core_time};
+
+  // =========================================================================
+  // Open buffer toward the DMA
+  // =========================================================================
+  // The flag is loaded from the next state of used_reg and close_owed_reg,
+  // not from the registers, so it rises with the first placed record and
+  // falls with the close handshake, with no cycle of lag. It drives the port
+  // straight from the flop because the DMA is laid out as a separate unit.
+  reg  buf_open_reg;
+
+  wire close_go = act_go && (action == ACT_CLOSE);
+  wire fill_go = act_go && (action == ACT_PAD || action == ACT_MARKER || action == ACT_PLACE);
+  wire close_gone = (m_buf_valid && m_buf_ready) || recovered;
+  wire open_next = !err_start && (fill_go || (open && !close_go));
+  wire owed_next = close_go || (close_owed_reg && !close_gone);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buf_open_reg <= 1'b0;
+    end else begin
+      buf_open_reg <= open_next || owed_next;
+    end
+  end
+
+  assign buf_open = buf_open_reg;
 
   // =========================================================================
   // Status

@@ -37,6 +37,7 @@ module isl_dma (
     input  wire [       `ISL_NS_W-1:0] s_buf_first,
     input  wire [       `ISL_NS_W-1:0] s_buf_last,
     input  wire [                 3:0] s_buf_flags,
+    input  wire                        buf_open,
 
     // Status toward the packer
     output wire dma_running,
@@ -200,6 +201,7 @@ module isl_dma (
       .error_cmpl       (cmpl_error_set),
       .halt_set         (halt_pulse_reg),
       .idle             (queue_empty && !data_busy && wr_idle && !cmpl_busy),
+      .buf_open         (buf_open),
       .cmpl_prod        (cmpl_prod),
       .mod_valid        (mod_valid),
       .mod_count        (mod_count),

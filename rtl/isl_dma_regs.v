@@ -35,6 +35,7 @@ module isl_dma_regs (
     input  wire                            error_cmpl,
     input  wire                            halt_set,
     input  wire                            idle,
+    input  wire                            buf_open,
     input  wire [ `ISL_DMA_CMPL_CNT_W-1:0] cmpl_prod,
     input  wire                            mod_valid,
     input  wire [                     4:0] mod_count,
@@ -101,7 +102,10 @@ module isl_dma_regs (
   reg [CW-1:0] ccons_reg;
   reg [CW-1:0] ccons_next;
 
-  wire stopped = (!run_reg && idle) || halted_reg;
+  // With RUN clear, IDLE also waits for the packer's open buffer and its
+  // close, because records placed before the stop may not be committed yet.
+  wire idle_status = idle && (run_reg || !buf_open);
+  wire stopped = (!run_reg && idle_status) || halted_reg;
   wire restart_cmd = wr_ctrl && rb_wdata[`ISL_DMA_CTRL_RESTART] && halted_reg;
   wire clear_cmd = wr_ctrl && rb_wdata[`ISL_DMA_CTRL_CLEAR] && stopped;
 
@@ -466,7 +470,7 @@ module isl_dma_regs (
         read_value[`ISL_DMA_ST_ERROR]      = error_reg;
         read_value[`ISL_DMA_ST_RESP]       = resp_reg;
         read_value[`ISL_DMA_ST_ERROR_CMPL] = ecmpl_reg;
-        read_value[`ISL_DMA_ST_IDLE]       = idle;
+        read_value[`ISL_DMA_ST_IDLE]       = idle_status;
         read_value[`ISL_DMA_ST_HALTED]     = halted_reg;
       end
       `ISL_DMA_BUF_SIZE:     read_value[BSW-1:0] = buf_size_reg;

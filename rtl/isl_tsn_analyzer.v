@@ -563,6 +563,7 @@ module isl_tsn_analyzer (
   wire [       `ISL_NS_W-1:0] buf_first;
   wire [       `ISL_NS_W-1:0] buf_last;
   wire [                 3:0] buf_flags;
+  wire                        buf_open;
 
   wire                        dma_running;
   wire                        dma_buf_done;
@@ -623,6 +624,7 @@ module isl_tsn_analyzer (
       .dma_running      (dma_running),
       .dma_buf_done     (dma_buf_done),
       .dma_error        (dma_error),
+      .buf_open         (buf_open),
       .counters         (pk_counters)
   );
 
@@ -655,6 +657,7 @@ module isl_tsn_analyzer (
       .s_buf_first   (buf_first),
       .s_buf_last    (buf_last),
       .s_buf_flags   (buf_flags),
+      .buf_open      (buf_open),
       .dma_running   (dma_running),
       .dma_buf_done  (dma_buf_done),
       .dma_error     (dma_error),

@@ -37,7 +37,8 @@ module isl_capture_packer_checker (
     input wire [63:0] m_buf_last,
     input wire [ 3:0] m_buf_flags,
     input wire        dma_buf_done,
-    input wire        dma_error
+    input wire        dma_error,
+    input wire        buf_open
 );
 
     // =========================================================================
@@ -196,6 +197,16 @@ module isl_capture_packer_checker (
     a_close_owed :
     assert property (@(posedge clk) disable iff (!rst_n)
         m_buf_valid |-> isl_capture_packer.close_owed_reg);
+
+    // open buffer flag toward the DMA
+    a_buf_open_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buf_open == (isl_capture_packer.used_reg != 18'd0 || isl_capture_packer.close_owed_reg));
+    a_buf_open_close :
+    assert property (@(posedge clk) disable iff (!rst_n) m_buf_valid |-> buf_open);
+    a_buf_open_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(buf_open));
+
     a_copier_close_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         !u_copier.op_empty && u_copier.op_kind == 2'd3 |-> !u_copier.close_busy);

@@ -28,6 +28,7 @@ module isl_dma_checker (
     input wire         s_buf_valid,
     input wire         s_buf_ready,
     input wire [ 12:0] s_buf_lines,
+    input wire         buf_open,
     input wire         rb_valid,
     input wire         rb_ack,
     input wire         dma_running,
@@ -218,6 +219,10 @@ module isl_dma_checker (
   assert property (@(posedge clk) disable iff (!rst_n) s_buf_valid |-> s_buf_lines != 13'd0)
   else $error("close with no lines");
 
+  a_close_open :
+  assert property (@(posedge clk) disable iff (!rst_n) s_buf_valid |-> buf_open)
+  else $error("close presented while the packer flags no open buffer");
+
   // -------------------------------------------------------------------------
   // Status outputs
   // -------------------------------------------------------------------------
@@ -234,6 +239,15 @@ module isl_dma_checker (
   a_error_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) dma_error |-> !dma_running)
   else $error("dma_error while running");
+
+  // A stop by RUN holds until RUN is set again, as nothing is left to write
+  wire run = isl_dma.u_regs.run_reg;
+  wire idle_status = isl_dma.u_regs.idle_status;
+  wire stopped_by_run = !run && idle_status && !isl_dma.u_regs.halted_reg;
+
+  a_stop_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped_by_run |=> run || idle_status)
+  else $error("IDLE fell while RUN was clear");
 
   a_ack_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rb_ack |-> rb_valid ##1 !rb_ack)

@@ -91,6 +91,7 @@ module packer_count #(
   wire [             `ISL_NS_W-1:0] m_buf_last;
   wire [                       3:0] m_buf_flags;
   wire [   `ISL_PK_CNT_N*CW-1:0]    counters;
+  wire                              buf_open;
 
   // The DMA error path is outside this proof: an error response turns
   // records already written into counted ones, which the DMA tests check.
@@ -148,6 +149,7 @@ module packer_count #(
       .dma_running      (dma_running),
       .dma_buf_done     (dma_buf_done),
       .dma_error        (1'b0),
+      .buf_open         (buf_open),
       .counters         (counters)
   );
 
@@ -337,6 +339,18 @@ module packer_count #(
       a_marker_records : assert (op_word2[31:0] == owed_records_reg);
       a_marker_octets : assert (op_word2[63:32] == owed_octets_reg);
       a_marker_not_empty : assert (owed_records_reg != {CW{1'b0}});
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Open buffer flag: the next state of the open buffer and the owed close
+  // -------------------------------------------------------------------------
+  always @* begin
+    if (rst_n) begin
+      a_buf_open : assert (buf_open == (dut.used_reg != 18'd0 || dut.close_owed_reg));
+    end
+    if (rst_n && m_buf_valid) begin
+      a_buf_open_close : assert (buf_open);
     end
   end
 

@@ -216,6 +216,7 @@ module tb;
       .dma_running      (1'b1),
       .dma_buf_done     (dma_buf_done),
       .dma_error        (1'b0),
+      .buf_open         (),
       .counters         (counters)
   );
 
