@@ -703,8 +703,14 @@ capture_packer        packing, buffer ends, timer, staging drops, steps, TRIGGER
                       step inside the post-trigger count, the restart after an
                       error while dropped records keep arriving, notices placed
                       by the lane's pass behind a record still in flight and
-                      never by the pass of the notice before
-dma                   descriptors, bursts, completions, errors, throughput
+                      never by the pass of the notice before, and ``buf_open``
+                      against the model's open buffer and owed closes, up until
+                      the close of a stop is taken and down in the next cycle
+dma                   descriptors, bursts, completions, errors, throughput, and
+                      RUN cleared with records that fill no line (placed up to
+                      12 cycles before the write, closed 0 to 40 cycles after
+                      it), with IDLE 0 and CLEAR ignored until the completion is
+                      written
 regs                  every register, all ones into every port register, apply,
                       apply tags, settling after a key already past, unit
                       windows, first cycle after reset
@@ -846,7 +852,10 @@ Proof                      Property                                         Size
                            or dropped, never both; every drop marker
                            counts exactly the items dropped since the
                            previous marker and what dropped builder
-                           markers counted, and is never empty
+                           markers counted, and is never empty;
+                           ``buf_open`` is set exactly while a buffer is
+                           open or its close is owed, and while a close is
+                           presented
 ``capture_packer-``        the depth of ``packer_count`` reaches a placed   cover, 12 cycles
 ``packer_reach``           record, a marker counting two drops with the
                            tagged record, and a buffer close

@@ -88,6 +88,7 @@ module tb;
     reg                          dma_running = 1'b1;
     reg                          dma_buf_done = 1'b0;
     reg                          dma_error = 1'b0;
+    wire                         buf_open;
     wire [ `ISL_PK_CNT_N*32-1:0] counters;
 
     always #1.28 clk = !clk;
@@ -146,6 +147,7 @@ module tb;
         .dma_running      (dma_running),
         .dma_buf_done     (dma_buf_done),
         .dma_error        (dma_error),
+        .buf_open         (buf_open),
         .counters         (counters)
     );
 
@@ -1076,7 +1078,48 @@ module tb;
             if (free_abs == commit_abs && !stg_rd_valid && rd_outstanding == 0) quiet++;
             else quiet = 0;
         end
+        check_open_flag("drained");
     endtask
+
+    // =========================================================================
+    // Open buffer flag
+    // =========================================================================
+    // Once the planner has caught up with the model, the flag is high exactly
+    // while the model holds an open buffer or a close that the DMA has not
+    // taken.
+    task automatic check_open_flag(input string what);
+        bit expected;
+        expected = (m_used != 0) || (exp_closes.size() != 0);
+        checks++;
+        if (buf_open !== expected)
+            fail($sformatf("%s: open buffer flag %b, model %0d words open and %0d closes owed",
+                           what, buf_open, m_used, exp_closes.size()));
+    endtask
+
+    // At the border, a presented close is always owed, and the flag falls
+    // only in the cycle after a close is taken, or after a DMA error.
+    bit open_prev = 1'b0;
+    bit taken_prev = 1'b0;
+    bit after_error = 1'b0;
+
+    always @(posedge clk) begin
+        if (!rst_n) begin
+            open_prev   = 1'b0;
+            taken_prev  = 1'b0;
+            after_error = 1'b0;
+        end else begin
+            if (buf_valid) begin
+                checks++;
+                if (buf_open !== 1'b1) fail("close presented with the open buffer flag low");
+            end
+            if (open_prev && !buf_open && !taken_prev && !after_error)
+                fail("open buffer flag fell with no close taken");
+            if (dma_error) after_error = 1'b1;
+            else if (buf_open && !open_prev) after_error = 1'b0;
+            open_prev  = buf_open;
+            taken_prev = buf_valid && buf_ready;
+        end
+    end
 
     // =========================================================================
     // Reset
@@ -1297,6 +1340,35 @@ module tb;
         model_resume();
         repeat (50) send_record($urandom_range(0, 3), $urandom_range(4, 24));
         flush_and_check("stop");
+    endtask
+
+    // Records that fill no line when the DMA stops: the flag stays high from
+    // the placed record until the stop close is taken, and falls in the next
+    // cycle.
+    task automatic phase_stop_open_flag();
+        cfg_buf_size = 9'd1;
+        m_cap = 512;
+        wait_drained();
+        for (int round = 0; round < 6; round++) begin
+            send_record(round % 4, 4 + round % 3);
+            wait_lane_empty();
+            wait_cycles(20);
+            check_open_flag("stop with an open buffer");
+            dma_running = 1'b0;
+            model_stop();
+            do begin
+                @(posedge clk);
+                checks++;
+                if (buf_open !== 1'b1) fail("stop: open buffer flag low before the close was taken");
+            end while (!(buf_valid && buf_ready));
+            @(posedge clk);
+            checks++;
+            if (buf_open !== 1'b0) fail("stop: open buffer flag high after the close was taken");
+            wait_drained();
+            dma_running = 1'b1;
+            model_resume();
+        end
+        flush_and_check("stop open flag");
     endtask
 
     task automatic phase_staging_full();
@@ -1965,6 +2037,7 @@ module tb;
         phase_big_buffer();
         phase_steps();
         phase_stop();
+        phase_stop_open_flag();
         phase_staging_full();
         phase_full_then_stop();
         phase_marker_no_record();

@@ -89,6 +89,9 @@ module tb;
   reg  [ 63:0] buf_first = 64'd0;
   reg  [ 63:0] buf_last = 64'd0;
   reg  [  3:0] buf_flags = 4'd0;
+  reg          pk_model_open = 1'b0;
+  reg          pk_direct_open = 1'b0;
+  wire         pk_open = pk_model_open || pk_direct_open;
   wire         dma_running;
   wire         dma_buf_done;
   wire         dma_error;
@@ -139,6 +142,7 @@ module tb;
       .s_buf_first   (buf_first),
       .s_buf_last    (buf_last),
       .s_buf_flags   (buf_flags),
+      .buf_open      (pk_open),
       .dma_running   (dma_running),
       .dma_buf_done  (dma_buf_done),
       .dma_error     (dma_error),
@@ -276,15 +280,17 @@ module tb;
     buf_first   <= b_first[seq];
     buf_last    <= b_last[seq];
     buf_flags   <= b_flags[seq][3:0];
-    pk_shown = 1'b1;
   endtask
 
   always @(posedge clk) begin
     bit [12:0] used;
     if (!rst_n) begin
-      commit_ptr <= 13'd0;
-      buf_valid  <= 1'b0;
+      commit_ptr    <= 13'd0;
+      buf_valid     <= 1'b0;
+      pk_model_open <= 1'b0;
       pk_active = 1'b0;
+      pk_shown  = 1'b0;
+      pk_taken  = 1'b0;
     end else begin
       if (buf_valid && buf_ready) begin
         buf_valid <= 1'b0;
@@ -305,6 +311,7 @@ module tb;
         end else begin
           b_lines[pk_seq] = pk_done;
           show_close(pk_seq);
+          pk_shown = 1'b1;
         end
       end
 
@@ -345,7 +352,12 @@ module tb;
       end
       if (pk_active && !pk_shown && pk_done >= b_lines[pk_seq] - 1 - pk_pre) begin
         show_close(pk_seq);
+        pk_shown = 1'b1;
       end
+
+      // Open buffer flag as the packer drives it: from the buffer's start
+      // until its close is taken
+      pk_model_open <= (pk_active && !pk_shown) || (pk_shown && !pk_taken);
     end
   end
 
@@ -895,6 +907,94 @@ module tb;
     drain(100000);
   endtask
 
+  // RUN cleared while the packer holds records that fill no staging line.
+  // The records are placed lead cycles before the CTRL write is taken (0: in
+  // its access cycle), and the close of their buffer, one line, is presented
+  // close_delay cycles after the write. Until the buffer's completion is
+  // written, STATUS reads RUNNING 0 and IDLE 0 and a CLEAR has no effect.
+  // Once IDLE reads 1, the entry has been acknowledged and its done pulse
+  // given, and a CLEAR is obeyed.
+  task automatic stop_open_round(input int lead, input int close_delay);
+    logic [31:0] data;
+    longint      t0;
+    int          entries0;
+    int          seq;
+    int          reads;
+    bit          shown;
+    bit          cleared;
+
+    rb_wr(R_CTRL, 1);
+    post_descriptors(4);
+    expect_reg(R_STATUS, 32'h7F, 32'h21, "STATUS running and idle before the stop");
+    entries0 = entries_ok;
+
+    if (lead > 0) begin
+      pk_direct_open <= 1'b1;
+      repeat (lead) @(posedge clk);
+      if (lead >= 8) begin
+        expect_reg(R_STATUS, 32'h7F, 32'h21, "IDLE with RUN set while records fill no line");
+      end
+    end
+    rb_valid <= 1'b1;
+    rb_write <= 1'b1;
+    rb_addr  <= R_CTRL;
+    rb_wdata <= 32'd0;
+    @(posedge clk);
+    pk_direct_open <= 1'b1;
+    while (!rb_ack) @(posedge clk);
+    rb_valid <= 1'b0;
+    rb_write <= 1'b0;
+
+    shown   = 1'b0;
+    cleared = 1'b0;
+    reads   = 0;
+    t0      = cycle;
+    fork
+      begin
+        // The packer's close and its line
+        repeat (close_delay) @(posedge clk);
+        pk_seq++;
+        seq = pk_seq;
+        b_lines[seq] = 1;
+        b_pages[seq] = 0;
+        aw_order.push_back(seq);
+        cmpl_order.push_back(seq);
+        stg_mem[commit_ptr[11:0]] = line_data(seq, 0);
+        commit_ptr <= commit_ptr + 13'd1;
+        lines_committed++;
+        show_close(seq);
+        shown = 1'b1;
+        do @(posedge clk); while (!(buf_valid && buf_ready));
+        pk_direct_open <= 1'b0;
+      end
+      begin
+        // Software waits for the stop
+        @(posedge clk);
+        do begin
+          rb_rd(R_STATUS, data);
+          reads++;
+          check(data[0] == 1'b0, "RUNNING clear after the stop");
+          if (!data[5] && !shown && !cleared) begin
+            rb_wr(R_CTRL, 32'h200);
+            expect_reg(R_PROD, '1, sw_prod, "CLEAR ignored while a close is on its way");
+            cleared = 1'b1;
+          end
+        end while (!data[5] && cycle - t0 < 20000);
+      end
+    join
+    check(reads > 1, "IDLE 0 on the first STATUS read after the stop");
+    check(data[5], "IDLE after the stopped buffer's completion");
+    check(entries_ok == entries0 + 1 && cmpl_order.size() == 0,
+          "IDLE only after the stopped buffer's entry was acknowledged");
+    check(done_seen == done_expected, "IDLE only after the stopped buffer's done pulse");
+
+    rb_wr(R_CTRL, 32'h200);
+    expect_reg(R_PROD, '1, 0, "DESC_PROD after CLEAR once stopped");
+    expect_reg(R_CONS, '1, 0, "DESC_CONS after CLEAR once stopped");
+    expect_reg(R_CPROD, '1, 0, "CMPL_PROD after CLEAR once stopped");
+    reset_models();
+  endtask
+
   // =========================================================================
   // Error accounting at the stop pulse
   // =========================================================================
@@ -1147,6 +1247,25 @@ module tb;
     repeat (10) @(posedge clk);
     rb_wr(R_CTRL, 32'h200);
     reset_models();
+
+    // ---------------------------------------------------------------------
+    // Stop with records that fill no line
+    // ---------------------------------------------------------------------
+    $display("INFO phase stop with an open buffer");
+    configure(1, 16, 64'h0000_0040_0008_0000);
+    stg_pct = 100;
+    aw_pct = 100;
+    w_pct = 100;
+    lat_min = 1;
+    lat_max = 30;
+    stop_open_round(0, 8);
+    stop_open_round(1, 0);
+    stop_open_round(0, 1);
+    stop_open_round(12, 40);
+    aw_pct = 50;
+    w_pct = 60;
+    lat_max = 200;
+    stop_open_round(0, 25);
 
     // ---------------------------------------------------------------------
     // Core reset in mid-traffic
