@@ -2049,6 +2049,7 @@ module tb_top;
   `include "tb_top_load.svh"
 
   `include "tb_top_cut.svh"
+  `include "tb_top_stop.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
@@ -2110,6 +2111,7 @@ module tb_top;
       "longmix":      test_longmix();
       "cut_reset":    test_cut_reset();
       "cut_apply":    test_cut_apply();
+      "stop_idle":    test_stop_idle();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

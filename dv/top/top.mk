@@ -30,7 +30,7 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-preempt-errors test-top-adopt-pending \
              test-top-adopt-restart test-top-step-zero test-top-port-ctrl-bits \
              test-top-line-idle test-top-adopt-split test-top-longmix test-top-longmix-ideal \
-             test-top-cut-reset test-top-cut-apply
+             test-top-cut-reset test-top-cut-apply test-top-stop-idle
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -170,6 +170,11 @@ test-top-cut-reset:
 # after reset, one round for each offset, and the core is reset during the cut
 test-top-cut-apply:
 	$(call top_run,cut_apply,40,+max_cycles=2000000)
+
+# RUN cleared with one open buffer, STATUS read and CLEAR written at fixed
+# cycles after it
+test-top-stop-idle:
+	$(call top_run,stop_idle,40,)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
