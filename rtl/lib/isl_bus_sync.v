@@ -115,11 +115,12 @@ module isl_bus_sync #(
       .rst_out_n(kept_rst_n)
   );
 
-  // The source's reset also clears the request synchronizer, and nothing is
-  // taken while its copy is low. A stopped destination clock would otherwise
-  // keep a request from before that reset and take the old word when it
+  // The source's reset also clears the request synchronizer, and no word is
+  // given while its copy is low. A stopped destination clock would otherwise
+  // keep a request from before that reset and deliver the old word when it
   // returns. The copy is already low at the first edge after the clock
-  // returns, whichever flop the request had reached.
+  // returns, whichever flop the request had reached. Only the valid flop
+  // looks at the copy, to keep it off the enables of the data word.
   wire req_rst_n = dst_rst_n && kept_rst_n;
 
   isl_sync2 #(
@@ -132,7 +133,7 @@ module isl_bus_sync #(
   );
 
   // A request still high from before the reset is ignored until it drops.
-  assign take   = req_sync && armed_reg && !ack_reg && kept_rst_n;
+  assign take   = req_sync && armed_reg && !ack_reg;
   assign replay = kept_reg && !dst_up_reg;
 
   always @(posedge dst_clk) begin
@@ -149,7 +150,7 @@ module isl_bus_sync #(
       valid_reg  <= 1'b0;
     end else begin
       dst_up_reg <= 1'b1;
-      valid_reg  <= take || replay;
+      valid_reg  <= (take && kept_rst_n) || replay;
 
       if (!req_sync) begin
         armed_reg <= 1'b1;
