@@ -421,6 +421,11 @@ Target                          What it checks                                  
                                 2 set up disabled, after which port 2 has no
                                 record, the other ports have every frame once with
                                 no drop, and port 2 records again once enabled
+``test-top-stop-idle``          RUN cleared with one record or whole lines in the   DMA stop,
+                                open buffer, STATUS read 1 to 30 cycles later and   STATUS.IDLE
+                                CLEAR written once a read says stopped (or with
+                                its data 9 cycles after the CTRL write), after
+                                which no AXI write follows and CLEAR is obeyed
 ``test-model``                  the analysis model against hand-computed cases      environment
                                 (CRC-64 check value, hashes, fragment-count wrap,
                                 truncated and extended last cycles, changes and
@@ -1679,16 +1684,16 @@ of the other units ``fakeregfile_128x64``.
 Unit                    Cells     Macros  Routing     Setup (ps)   Hold (ps)    Equivalence   Result
                                           violations
 ======================  ========  ======  ==========  ===========  ===========  ============  ======
-``isl_port_time``          3,551       0           0   401.0 (WC)    17.9 (BC)  proved        closed
+``isl_port_time``          3,556       0           0   329.8 (WC)    19.4 (BC)  proved        closed
 ``isl_rx_port``           19,032       0           0   386.2 (WC)    17.3 (BC)  proved        closed
 ``isl_regs``              20,554       0           0   700.4 (WC)    18.1 (BC)  proved        closed
 ``isl_stream_id``         73,050      40           0   176.0 (WC)    14.4 (BC)  proved        closed
 ``isl_event_merger``      50,621      64           0   308.7 (WC)     3.5 (BC)  proved        closed
 ``isl_time_base``         55,268       0           0   164.0 (WC)    14.8 (BC)  proved        closed
-``isl_dma``               85,573       1           0   347.7 (WC)    16.5 (BC)  proved        closed
+``isl_dma``               84,660       1           0   328.3 (WC)    13.6 (BC)  proved        closed
 ``isl_stats``             94,862       4           0   267.6 (WC)     7.7 (BC)  proved        closed
 ``isl_event_lane``       223,516      64           0   108.4 (WC)    29.5 (BC)  proved        closed
-``isl_capture_packer``   223,458      32           0   141.5 (WC)    13.8 (BC)  proved        closed
+``isl_capture_packer``   231,317      32           0   146.1 (WC)     7.5 (BC)  proved        closed
 ``isl_lat_corr``         215,454      72           0   485.4 (WC)     4.7 (BC)  proved        closed
 ``isl_frer``             621,968      96           0    44.1 (WC)    12.2 (BC)  proved        closed
 ``isl_port_pipe``        279,000      20           0   105.6 (WC)     5.7 (BC)  proved        closed
@@ -1723,12 +1728,12 @@ The AXI-Lite ready signals, ``m_axi_bready`` and ``pps_out`` must be known,
 and ``m_axi_awvalid``, ``m_axi_wvalid``, ``s_axil_bvalid``,
 ``s_axil_rvalid``, ``trig_out`` and ``irq`` must be low, because nothing is
 enabled. An ID register read must then return the ID. The test passed on the
-netlist of the present RTL, 1,866,539 cells. The same testbench with the resets never asserted
+netlist of the present RTL, 1,872,073 cells. The same testbench with the resets never asserted
 fails on unknown outputs, which shows that the check can fail.
 
 ``make test-gate-smoke`` runs the top-level smoke test on the same netlist,
 without the bound checkers, which name RTL signals. It passed on the same
-netlist with 1,487 checks and 4 records in 197 s.
+netlist with 1,487 checks and 4 records in 242 s.
 
 4 Not Run
 =========
