@@ -167,12 +167,13 @@ when the handshake has completed. A core reset clears the kept word, so after
 it only the handshake delivers.
 
 The receive domain's copy of the core reset (``kept_rst_n``) also clears the
-request synchronizer, and no word is taken while it is asserted. The copy
-asserts at once, even while the receive clock is stopped, so a request from
-before the reset is dropped at the first receive edge after the reset, or after
-the clock returns, whichever flop it had reached. The core side starts no
+request synchronizer, and ``cfg_valid`` does not pulse while it is asserted.
+The copy asserts at once, even while the receive clock is stopped, so a request
+from before the reset is dropped at the first receive edge after the reset, or
+after the clock returns, whichever flop it had reached. The core side starts no
 handshake until the copy has released, so after a core reset only the newest
-word is delivered.
+word is delivered. Only the valid flop looks at the copy, which keeps that
+high-fanout reset net off the enables of the data word.
 
 The receiver holds the word as pending. A port whose enable bit is clear
 writes no entry.
