@@ -291,17 +291,28 @@ module tb;
         end
 
         // Source reset while the destination clock is stopped with a request
-        // in the first synchronizer flop only. After the clock returns the
-        // destination delivers the value sent after the reset, or nothing if
-        // none was sent, and never the value from before it.
-        for (int i = 0; i < 8; i++) begin
+        // in the first synchronizer flop only, or in the second and not yet
+        // taken. After the clock returns the destination delivers the value
+        // sent after the reset, or nothing if none was sent, and never the
+        // value from before it.
+        for (int i = 0; i < 16; i++) begin
             bit resend;
+            bit second;
             resend = (i % 2 == 0);
+            second = (i >= 8);
             send();
-            wait (u_dut.u_dst_sync.meta_reg);
-            @(negedge dst_clk);
-            dst_hold = 1'b1;
-            check(u_dut.u_dst_sync.meta_reg && !u_dut.req_sync, "stop with the request in the first flop");
+            if (second) begin
+                wait (u_dut.req_sync);
+                @(negedge dst_clk);
+                dst_hold = 1'b1;
+                check(u_dut.req_sync && u_dut.armed_reg && !u_dut.ack_reg,
+                      "stop with the request in the second flop, not yet taken");
+            end else begin
+                wait (u_dut.u_dst_sync.meta_reg);
+                @(negedge dst_clk);
+                dst_hold = 1'b1;
+                check(u_dut.u_dst_sync.meta_reg && !u_dut.req_sync, "stop with the request in the first flop");
+            end
             repeat ($urandom_range(1, 40)) @(posedge src_clk);
             #0.1;
             src_rst_n = 1'b0;
@@ -324,7 +335,7 @@ module tb;
                             pulses - prior_pulses, resend ? "one" : "no"));
             if (resend) check(last_seen == newest, "newest value after a source reset in a clock stop");
             if (!resend) send();
-            settle("source reset in a clock stop, first flop");
+            settle(second ? "source reset in a clock stop, second flop" : "source reset in a clock stop, first flop");
             oldest_allowed = 0;
         end
 
