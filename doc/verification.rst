@@ -1353,7 +1353,7 @@ Target                         Result  Figures
 ``test-top-throughput``        pass    124.6 M mPackets/s at 100.0 Gb/s of wire for 60 us, AXI
                                        data 112.8 Gb/s (56.4 % of cycles), 8,084 records, no drop
 ``test-top-timing``            pass    worst port error 0.016 ns, worst pair 0.016 ns
-``test-top-timing-sweep``      fail    +10 and -10 ppm disagree by 1.11 ns
+``test-top-timing-sweep``      pass    worst pair 0.76 ns (+10 and 0 ppm)
 ``test-top-silent``            pass    93.3 M records/s on three ports, longest completion gap
                                        1.67 us
 ``test-top-tie``               pass    120 equal keys, all in port order
@@ -1523,8 +1523,8 @@ The following table gives the coverage figures.
 =====================  =========================  ===========
 Figure                 Result                     Target
 =====================  =========================  ===========
-line points            98.0 % (1,898 of 1,936)    90 %
-branch points          97.5 % (3,198 of 3,280)    90 %
+line points            98.0 % (1,900 of 1,938)    90 %
+branch points          97.5 % (3,203 of 3,284)    90 %
 cover points hit       89 of 89                   every one
 =====================  =========================  ===========
 
@@ -1540,7 +1540,7 @@ The ``frer_verdict``
 testbench is in the runs, because it is the one that reaches the wrap of the
 sequence number behind the window. The longest runs start first, and the
 three top-level builds start ahead of the unit builds. No point is excluded.
-The target took 21 minutes of wall time and 58 minutes of processor time
+The target took 21 minutes of wall time and 62 minutes of processor time
 inside ``make ci``.
 
 The following table lists the files with the most points not reached and,
@@ -1569,9 +1569,10 @@ The following table lists the failing tests and the open findings.
 =============================  ================================================================
 Test                           Issue
 =============================  ================================================================
-``test-top-timing-sweep``      within about 25 ppm of the core clock two ports can disagree by
-                               up to 1.28 ns plus the lane quantization, over the 1.0 ns
-                               target, and at 0 ppm the error does not shrink
+``test-top-timing-sweep``      passes, but within about 25 ppm of the core clock two ports can
+                               disagree by up to 1.28 ns plus the lane quantization, over the
+                               1.0 ns target, and at 0 ppm the error does not shrink (found by
+                               analysis, and the test's phases give 0.76 ns)
 ``test-trig-latcomp-spread``   ports whose LATCOMP differs by more than 68 ns lose events at a
                                full event lane queue at line rate (EVL_DROPS), and 5,000 ns on
                                port 0 alone loses 1,524 events of ports 1 to 3

@@ -198,7 +198,7 @@ measured each.
 | Event lane, four ports of 64-octet frames at line rate with a decision in every entry, LATCOMP spread between ports | no event lost at 68 ns (lane queue peak 31 of 32); 69 ns loses 120 events; the target is every legal LATCOMP (up to 65,536 ns) | `make test-trig-latcomp-rated` |
 | Record time against the pin time, locked ports | within 0.037 ns | `make test-integ-smoke` |
 | Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
-| Same frame on two ports, +10/-10 ppm, after 100 us | 1.11 ns, over the 1.0 ns target | `make test-top-timing-sweep` |
+| Same frame on two ports, +10, 0, -10 and -25 ppm, after 100 us | worst pair 0.76 ns (+10 and 0 ppm), within the 1.0 ns target at this test's clock phases; by analysis up to 1.28 ns plus the lane quantization (known issues) | `make test-top-timing-sweep` |
 | Synthesis of units alone, slow corner, 2,560 ps, synthesis aimed at nine tenths of the period, ports facing another unit timed against a virtual clock with the clock tree's latency | slack by the synthesis estimate and by the stricter path report: `isl_port_pipe` +287 and +35.4 ps, `isl_frer` +304 and -19.6 ps (V2's row build), `isl_event_lane` +247 and -2.2 ps (a source FIFO's third key), `isl_capture_packer` +204 and -37.7 ps (the buffer ledger's sum over closed buffers), `isl_trigger_seq` +227 and -142.2 ps (slot valid flags to a sequencer's firing event time); `isl_rx_port` +56 and +42.8 ps when synthesis still aimed at the full period | `make synth-unit UNIT=<unit>` |
 | Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 91.04 ns (LAT_MAX 91 ns) | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 89.6 ns | `make test-trig-tin` |
@@ -239,9 +239,9 @@ measured each.
 | Record delay line: an END reaches the record stage exactly `ISL_ANL_LAT` cycles after it is taken | proved, unbounded (PDR) | `make formal-record_delay-end_after_lat` |
 | Receiver: no DATA entry is handed to the receive FIFO after it opens or the port leaves reset before a START | proved, unbounded (PDR) | `make formal-rx_port-start_first` |
 | FRER count request queue, 4 entries, six writes a cycle within the room: nothing dropped or invented, requests leave in order with their data | no counterexample in 13 cycles, bounded | `make formal-frer_counts-cq_order` |
-| Line and branch points of the RTL, 112 runs of the three top-level and 19 unit testbenches under Verilator | lines 98.0 % (1,898 of 1,936), branches 97.5 % (3,198 of 3,280), every run passed (target 90 %) | `make coverage` |
+| Line and branch points of the RTL, 112 runs of the three top-level and 19 unit testbenches under Verilator | lines 98.0 % (1,900 of 1,938), branches 97.5 % (3,203 of 3,284), every run passed (target 90 %) | `make coverage` |
 | Cover points of the test plan (`dv/cover/points.txt`) | 89 of 89 hit (target every one) | `make coverage` |
-| Whole check, fresh clone, empty HOME, eight cores | 116 checks passed, none failed; the 2 listed known issues failed as listed; 21 minutes of wall time and 153 minutes of processor time (aim 30 and 240) | `.ci/run` (`make ci`) |
+| Whole check, fresh clone, empty HOME, eight cores | 119 checks passed, none failed; the listed `test-trig-latcomp-spread` failed as listed, and `test-top-timing-sweep`, then still listed, passed; 22 minutes of wall time and 169 minutes of processor time (aim 30 and 240) | `.ci/run` (`make ci`) |
 
 The following table lists the cells, flops and macros of each unit in the
 whole-design run of the synthesis row above (`make synth`). Per-port units
@@ -292,8 +292,10 @@ but the following items of the known issues stand against a release:
 
 - Below about 25 ppm of port clock offset the servo cannot observe a static
   sub-cycle phase, so two ports can disagree by up to 1.28 ns plus the lane
-  quantization, over the 1.0 ns target. At 0 ppm the error does not shrink
-  (`test-top-timing-sweep`).
+  quantization, over the 1.0 ns target. At 0 ppm the error does not shrink.
+  `test-top-timing-sweep` passes at the clock phases its seed gives, with
+  0.76 ns between the ports at +10 and 0 ppm, where an earlier netlist's
+  acquisition instants gave 1.11 ns, so the test does not show the bound.
 - The event lane holds each port's events until every port's bound has
   passed them, and its queues hold 32 events a port. With every port at line
   rate and a decision in every entry, no event is lost while the ports'
