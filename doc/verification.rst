@@ -1694,7 +1694,7 @@ Unit                    Cells     Macros  Routing     Setup (ps)   Hold (ps)    
 ``isl_dma``               84,660       1           0   328.3 (WC)    13.6 (BC)  proved        closed
 ``isl_stats``             94,862       4           0   267.6 (WC)     7.7 (BC)  proved        closed
 ``isl_event_lane``       223,516      64           0   108.4 (WC)    29.5 (BC)  proved        closed
-``isl_capture_packer``   231,317      32           0   146.1 (WC)     7.5 (BC)  proved        closed
+``isl_capture_packer``   229,973      32           0   183.1 (WC)    11.0 (BC)  proved        closed
 ``isl_lat_corr``         215,454      72           0   485.4 (WC)     4.7 (BC)  proved        closed
 ``isl_frer``             621,968      96           0    44.1 (WC)    12.2 (BC)  proved        closed
 ``isl_port_pipe``        279,000      20           0   105.6 (WC)     5.7 (BC)  proved        closed

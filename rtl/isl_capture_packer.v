@@ -437,6 +437,7 @@ module isl_capture_packer (
   wire          err_start;
   wire          op_push = op_valid && op_ready && !err_start;
   wire          act_go = op_push || (action == ACT_DROP && item_marker && !err_start);
+  wire          close_go = act_go && (action == ACT_CLOSE);
   wire [OW-1:0] op_data = {op_payload, op_len, c_addr, c_port, op_kind};
 
   assign c_take = act_go && (action == ACT_PLACE || action == ACT_DROP);
@@ -471,7 +472,7 @@ module isl_capture_packer (
       .place_marker_records(marker_records),
       .place_marker_octets (marker_octets),
       .place_item_octets   ({{(CW - 14) {1'b0}}, item_octets}),
-      .close_valid         (act_go && action == ACT_CLOSE),
+      .close_valid         (close_go),
       .close_first         (buf_first_reg),
       .s_kept_valid        (kept_valid && !kept_lost),
       .s_kept_tag          (report_tag),
@@ -493,6 +494,10 @@ module isl_capture_packer (
   assign err_start = dma_error && !err_reg;
   wire recovered = err_reg && copier_write_idle && !close_pending && (stg_free_ptr == commit_ptr) &&
       (kept_count_reg == 3'd0);
+
+  // Close in flight to the DMA, from its decision until the DMA takes it
+  wire close_gone = (m_buf_valid && m_buf_ready) || recovered;
+  wire owed_next = close_go || (close_owed_reg && !close_gone);
 
   // =========================================================================
   // Planner update
@@ -563,12 +568,7 @@ module isl_capture_packer (
         trig_stopped_reg <= 1'b1;
       end
 
-      // close in flight to the DMA
-      if (act_go && action == ACT_CLOSE) begin
-        close_owed_reg <= 1'b1;
-      end else if ((m_buf_valid && m_buf_ready) || recovered) begin
-        close_owed_reg <= 1'b0;
-      end
+      close_owed_reg <= owed_next;
       if (!close_owed_reg) begin
         close_wait_reg  <= {WAITW{1'b0}};
         close_stuck_reg <= 1'b0;
@@ -588,7 +588,7 @@ module isl_capture_packer (
 
       // A stop can end before its close gets into a full operation queue,
       // so the close stays owed until it is queued.
-      if (err_start || (act_go && action == ACT_CLOSE)) begin
+      if (err_start || close_go) begin
         stop_close_reg <= 1'b0;
       end else if (!run && !err_reg && open) begin
         stop_close_reg <= 1'b1;
@@ -794,11 +794,8 @@ module isl_capture_packer (
   // straight from the flop because the DMA is laid out as a separate unit.
   reg  buf_open_reg;
 
-  wire close_go = act_go && (action == ACT_CLOSE);
   wire fill_go = act_go && (action == ACT_PAD || action == ACT_MARKER || action == ACT_PLACE);
-  wire close_gone = (m_buf_valid && m_buf_ready) || recovered;
   wire open_next = !err_start && (fill_go || (open && !close_go));
-  wire owed_next = close_go || (close_owed_reg && !close_gone);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -217,7 +217,7 @@ measured each.
 | Layout of `isl_dma` alone, ASAP7, 2,560 ps, WC and BC | 84,660 cells placed with one `fakeram7_256x256` macro, every net routed, no routing violation, worst setup slack 328.3 ps (WC), worst hold slack 13.6 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_dma` |
 | Layout of `isl_stats` alone, ASAP7, 2,560 ps, WC and BC | 94,862 cells placed with 4 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 267.6 ps (WC), worst hold slack 7.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_stats` |
 | Layout of `isl_event_lane` alone, ASAP7, 2,560 ps, WC and BC | 223,516 cells placed with 64 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 108.4 ps (WC), worst hold slack 29.5 ps (BC), routed netlist proved equal to the RTL; with 60 ps of hold kept in hand by its repair | `make pnr-unit UNIT=isl_event_lane` |
-| Layout of `isl_capture_packer` alone, ASAP7, 2,560 ps, WC and BC | 231,317 cells placed with 32 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 146.1 ps (WC), worst hold slack 7.5 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_capture_packer` |
+| Layout of `isl_capture_packer` alone, ASAP7, 2,560 ps, WC and BC | 229,973 cells placed with 32 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 183.1 ps (WC), worst hold slack 11.0 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_capture_packer` |
 | Layout of `isl_lat_corr` alone, ASAP7, 2,560 ps, WC and BC | 215,454 cells placed with 72 `fakeregfile_128x64` macros, every net routed, no routing violation, worst setup slack 485.4 ps (WC), worst hold slack 4.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_lat_corr` |
 | Layout of `isl_frer` alone, ASAP7, 2,560 ps, WC and BC | 621,968 cells placed with 96 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 44.1 ps (WC), worst hold slack 12.2 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_frer` |
 | Layout of `isl_port_pipe` alone, ASAP7, 2,560 ps, WC and BC | 279,000 cells placed with 20 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 105.6 ps (WC), worst hold slack 5.7 ps (BC), routed netlist proved equal to the RTL; one port, instantiated four times | `make pnr-unit UNIT=isl_port_pipe` |
