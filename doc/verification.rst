@@ -1729,12 +1729,12 @@ The AXI-Lite ready signals, ``m_axi_bready`` and ``pps_out`` must be known,
 and ``m_axi_awvalid``, ``m_axi_wvalid``, ``s_axil_bvalid``,
 ``s_axil_rvalid``, ``trig_out`` and ``irq`` must be low, because nothing is
 enabled. An ID register read must then return the ID. The test passed on the
-netlist of the present RTL, 1,872,073 cells. The same testbench with the resets never asserted
+netlist of the present RTL, 1,874,483 cells. The same testbench with the resets never asserted
 fails on unknown outputs, which shows that the check can fail.
 
 ``make test-gate-smoke`` runs the top-level smoke test on the same netlist,
 without the bound checkers, which name RTL signals. It passed on the same
-netlist with 1,487 checks and 4 records in 242 s.
+netlist with 1,487 checks and 4 records in 246 s.
 
 4 Not Run
 =========

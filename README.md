@@ -189,7 +189,7 @@ measured each.
 
 | Figure | Result | Target |
 | --- | --- | --- |
-| Synthesis, slow corner, 2,560 ps, whole design, aimed at nine tenths of the period | 1,872,073 cells (353,435 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 1,005,033 um2; the core clock met with 64 ps to spare by the synthesis estimate (latest path: the packer's buffer ledger); worst register endpoints in the stricter path report -438.1 ps for the core clock (the FRER verdict stage's write row) and -13.4 to +45.2 ps for the four receive clocks (the receiver's delineation state and the port time counter) | `make synth` |
+| Synthesis, slow corner, 2,560 ps, whole design, aimed at nine tenths of the period | 1,874,483 cells (353,435 flops), 249 `fakeram7_256x256` and 204 `fakeregfile_128x64` macros, 1,005,240 um2; the core clock met with 170 ps to spare by the synthesis estimate (latest path: the DMA's owed completions into the packer's buffer ledger); worst register endpoints in the stricter path report -310.1 ps for the core clock (a stream table macro's address) and -199.9 to -6.7 ps for the four receive clocks (the receiver's delineation state) | `make synth` |
 | Four ports at line rate, 65-octet frames, snap 128, AXI 80% acceptance and responses within 2 us, 40 us | 147.0 M records/s offered and written, no drop | `make test-integ-smoke` |
 | Top level, worst-case traffic (65-octet and preempted frames), 80% acceptance, 2 us responses, 60 us | 124.6 M mPackets/s, AXI data 112.8 Gb/s, no drop | `make test-top-throughput` |
 | Four ports at line rate, 64- and 65-octet frames with one in twenty an express frame of 2,000 to 9,216 octets, preemption handling on, snap 128, ideal AXI slave and then 80% acceptance with 2 us responses | every frame recorded once, no drop (BLD_DROPS and PK_DROPS 0) | `make test-integ-longmix` |
@@ -223,7 +223,7 @@ measured each.
 | Layout of `isl_port_pipe` alone, ASAP7, 2,560 ps, WC and BC | 279,000 cells placed with 20 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 105.6 ps (WC), worst hold slack 5.7 ps (BC), routed netlist proved equal to the RTL; one port, instantiated four times | `make pnr-unit UNIT=isl_port_pipe` |
 | Layout of `isl_trigger_seq` alone, ASAP7, 2,560 ps, WC and BC | 225,275 cells placed, every net routed, no routing violation, worst setup slack 181.0 ps (WC), worst hold slack 15.7 ps (BC), routed netlist proved equal to the RTL | `make pnr-unit UNIT=isl_trigger_seq` |
 | Layout of `isl_frer_counts` alone, ASAP7, 2,560 ps, WC and BC | 198,369 cells placed with 80 `fakeram7_256x256` macros, every net routed, no routing violation, worst setup slack 241.5 ps (WC), worst hold slack 0.3 ps (BC), routed netlist proved equal to the RTL; the counter pipeline of `isl_frer`, laid out alone as well | `make pnr-unit UNIT=isl_frer_counts` |
-| Top-level smoke test on the whole-design netlist of `make synth` of the present RTL | passed, 4 records and 1,487 checks, in 242 s | `make test-gate-smoke` |
+| Top-level smoke test on the whole-design netlist of `make synth` of the present RTL | passed, 4 records and 1,487 checks, in 246 s | `make test-gate-smoke` |
 | Whole-design netlist of `make synth` of the present RTL, from unknown state, control outputs after reset | every control output known and every valid, `trig_out` and `irq` low for 256 cycles, ID read correct | `make test-gate-reset` |
 | Mutants, 72 one-line faults drawn by script across the units (deliberate test bugs, applied to copies) | 61 killed, 7 proved equivalent (34, 35, 55, 61, 64, 69, 73), 4 waived (16, 18, 68, 72, `dv/mutants/waivers.txt`), none surviving outside the waivers; rows 61 and 64 are proved under a rule of the unit that feeds them, and that rule by its own proof below | `make mutants`, `make mutants-equiv` |
 | Receive FIFO, depth 4: words in order, none lost or read twice, each side's reset alone | no counterexample in 50 steps (25 write clock edges), bounded | `make formal-async_fifo-fifo_order` |
@@ -251,27 +251,27 @@ section describes.
 
 | Unit | Cells | Flops | Macros |
 | --- | ---: | ---: | ---: |
-| Port pipes (`isl_port_pipe`: parser, gate mirror, tracker, event and record builders) | 708,053 | 145,538 | 80 |
-| FRER (`isl_frer`) | 362,123 | 42,118 | 96 |
-| Trigger sequencers (`isl_trigger_seq`) | 181,149 | 21,717 | 0 |
-| Capture packer and staging (`isl_capture_packer`) | 121,094 | 30,347 | 32 |
-| Latency correlator (`isl_lat_corr`) | 117,810 | 30,526 | 72 |
-| Event lane (`isl_event_lane`) | 80,947 | 18,343 | 64 |
-| Statistics (`isl_stats`) | 65,033 | 11,980 | 4 |
-| DMA (`isl_dma`) | 49,047 | 12,635 | 1 |
-| Receivers (`isl_rx_port`) | 46,484 | 10,244 | 0 |
-| Time base and servos (`isl_time_base`) | 36,394 | 8,037 | 0 |
-| Receive FIFOs (`isl_async_fifo`) | 22,387 | 7,272 | 0 |
-| Stream table (`isl_stream_id`) | 19,960 | 2,855 | 40 |
-| Event merger (`isl_event_merger`) | 19,702 | 3,805 | 64 |
-| Registers (`isl_regs`) | 11,117 | 2,461 | 0 |
-| Configuration crossings (`isl_bus_sync`) | 7,266 | 2,683 | 0 |
-| Port time counters (`isl_port_time`) | 6,017 | 2,104 | 0 |
-| Register bus slices (`isl_rb_slice`) | 1,063 | 511 | 0 |
-| Trigger inputs (`isl_trig_in`) | 272 | 218 | 0 |
+| Port pipes (`isl_port_pipe`: parser, gate mirror, tracker, event and record builders) | 708,802 | 145,538 | 80 |
+| FRER (`isl_frer`) | 362,956 | 42,118 | 96 |
+| Trigger sequencers (`isl_trigger_seq`) | 181,232 | 21,717 | 0 |
+| Capture packer and staging (`isl_capture_packer`) | 121,108 | 30,347 | 32 |
+| Latency correlator (`isl_lat_corr`) | 117,978 | 30,526 | 72 |
+| Event lane (`isl_event_lane`) | 80,652 | 18,343 | 64 |
+| Statistics (`isl_stats`) | 65,484 | 11,980 | 4 |
+| DMA (`isl_dma`) | 48,866 | 12,635 | 1 |
+| Receivers (`isl_rx_port`) | 46,402 | 10,244 | 0 |
+| Time base and servos (`isl_time_base`) | 36,368 | 8,037 | 0 |
+| Receive FIFOs (`isl_async_fifo`) | 22,392 | 7,272 | 0 |
+| Stream table (`isl_stream_id`) | 20,414 | 2,855 | 40 |
+| Event merger (`isl_event_merger`) | 19,684 | 3,805 | 64 |
+| Registers (`isl_regs`) | 11,062 | 2,461 | 0 |
+| Configuration crossings (`isl_bus_sync`) | 7,269 | 2,683 | 0 |
+| Port time counters (`isl_port_time`) | 6,067 | 2,104 | 0 |
+| Register bus slices (`isl_rb_slice`) | 1,074 | 511 | 0 |
+| Trigger inputs (`isl_trig_in`) | 275 | 218 | 0 |
 | Synchronizers and reset synchronizers | 79 | 41 | 0 |
-| Glue logic of the top and of `isl_analysis` | 16,076 | 0 | 0 |
-| Total | 1,872,073 | 353,435 | 453 |
+| Glue logic of the top and of `isl_analysis` | 16,319 | 0 | 0 |
+| Total | 1,874,483 | 353,435 | 453 |
 
 ## Release
 
@@ -279,8 +279,8 @@ Release 1.0 is withheld. The block has all its features and no known hang,
 but the following items of the known issues stand against a release:
 
 - The core clock does not meet 2,560 ps in the stricter path report of the
-  whole design (by 438.1 ps, and the receive clocks by up to 13.4 ps), while
-  the synthesis estimate meets it with 64 ps to spare. Every unit that
+  whole design (by 310.1 ps, and the receive clocks by up to 199.9 ps), while
+  the synthesis estimate meets it with 170 ps to spare. Every unit that
   `make pnr` takes closes alone, but the top level has not been laid out.
 - Two ports within about 25 ppm of the core clock can disagree by up to
   1.28 ns plus the lane quantization, over the 1.0 ns target.
@@ -320,15 +320,17 @@ but the following items of the known issues stand against a release:
   refuses the first START after it opens is argued, not proved.
 - The core clock's 2,560 ps is not met in the path report of the whole
   design. The last whole-design `make synth`, aimed at nine tenths of the
-  period, met it by its estimate with 64 ps to spare, and its path report
-  missed the core clock by 438.1 ps (the FRER verdict stage's write row) and
-  the receive clocks by up to 13.4 ps (the receiver's delineation state).
-  The run before it, on RTL that differed only in the configuration
-  crossing, the port time counter and the DMA status, missed the core clock
-  by 258.5 ps at a correlator histogram macro's forward register. The
-  stricter figures move by 100 ps or more between netlists of nearly the
-  same RTL, and paths of the FRER unit, which closed in its own layout, are
-  the worst in several of them.
+  period, met it by its estimate with 170 ps to spare, and its path report
+  missed the core clock by 310.1 ps (a stream table macro's address) and the
+  receive clocks by up to 199.9 ps (the receiver's delineation state). A run
+  of logically equal RTL, before the packer's owed close and open-buffer
+  flag shared one term, missed the core clock by 438.1 ps (the FRER verdict
+  stage's write row) and the receive clocks by up to 13.4 ps, and the run
+  before the configuration crossing, port time counter and DMA status
+  changes missed the core clock by 258.5 ps and the receive clocks by up to
+  96.8 ps. The stricter figures move by 100 ps or more between netlists of
+  nearly the same RTL, and the receiver, stream table and FRER unit, which
+  closed in their own layouts, hold the worst paths in several of them.
   `isl_trigger_seq`, which missed by 142.2 ps in the path report of an
   earlier unit synthesis, closed in layout with 181.0 ps of setup slack.
 - The FRER row table, side array, request queue and write-back buffers, the
