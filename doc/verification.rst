@@ -697,7 +697,11 @@ async_fifo_stop       the FIFO with its reset synchronizers as in the block: a
 time_base             PTP time, set, steps with the step lead and of offset 0, slew,
                       1PPS, servo, a core reset while a receive clock is stopped
                       with a correction pending or in either synchronizer flop,
-                      with no correction from before the reset applied
+                      with no correction from before the reset applied, and the
+                      STATUS W1C bits, each cleared by its own bit alone and kept
+                      through writes to other registers, reads of STATUS, a 1PPS
+                      capture under a held STATUS write and bus states of other
+                      windows at offset 0x004, with data bits 1 and 2 set
 bus_sync, ram         configuration crossing, a core reset while the receive
                       clock is stopped with a request in its synchronizer, with
                       no word from before the reset delivered when the request

@@ -272,6 +272,20 @@ module tb;
         rb_access(1'b0, offset, 32'd0, rdata);
     endtask
 
+    // Bus state without a time base request, for count edges. The bus master
+    // shows this while it serves another window, whose valid is its own, and
+    // holds it between requests.
+    task automatic rb_present(input logic [`ISL_REG_ADDR_W-1:0] addr, input bit write,
+                              input logic [31:0] wdata, input int count);
+        @(posedge core_clk);
+        #0.1;
+        rb_valid = 1'b0;
+        rb_write = write;
+        rb_addr = addr;
+        rb_wdata = wdata;
+        repeat (count) @(posedge core_clk);
+    endtask
+
 
     logic [TW-1:0] read_latched;
 
@@ -323,6 +337,11 @@ module tb;
     // Functional tests
     // =========================================================================
 `include "tb_functional.svh"
+
+    // =========================================================================
+    // STATUS clear rules
+    // =========================================================================
+`include "tb_status.svh"
 
     // =========================================================================
     // Servo accuracy

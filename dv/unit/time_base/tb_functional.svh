@@ -663,6 +663,8 @@
         test_pps_out();
         phase_name = "test_pps_in";
         test_pps_in();
+        phase_name = "test_status_clear";
+        test_status_clear();
         phase_name = "test_core_reset";
         test_core_reset();
         $display("INFO functional tests done, %0d checks, %0d errors", checks, errors);
