@@ -426,6 +426,19 @@ Target                          What it checks                                  
                                 CLEAR written once a read says stopped (or with
                                 its data 9 cycles after the CTRL write), after
                                 which no AXI write follows and CLEAR is obeyed
+``test-top-tb-status``          eight rounds that set REFUSED by a SET or STEP      time base STATUS,
+                                while a step is pending and PPS_IN by ``pps_in``    IRQ_STATUS, W1C
+                                edges (none captured with PPS_IN_EN clear, none     access rules
+                                flagged with PPS_IN_IRQ_EN clear), then write
+                                every writable time base register, read-only
+                                words and holes, COMMAND with the SET or STEP
+                                refused, and the word at 0x004 of every other
+                                window and of the reserved ranges, all with bits 1
+                                and 2 set, each followed by reads, after which
+                                both flags, IRQ_STATUS.TIME and ``irq`` are
+                                unchanged, then STATUS writes of 0, of read-only
+                                bits and with a partial strobe clear nothing, and
+                                bit 1 or bit 2 alone clears only its own flag
 ``test-model``                  the analysis model against hand-computed cases      environment
                                 (CRC-64 check value, hashes, fragment-count wrap,
                                 truncated and extended last cycles, changes and

@@ -2051,6 +2051,8 @@ module tb_top;
   `include "tb_top_cut.svh"
   `include "tb_top_stop.svh"
 
+  `include "tb_top_tbstatus.svh"
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
@@ -2112,6 +2114,7 @@ module tb_top;
       "cut_reset":    test_cut_reset();
       "cut_apply":    test_cut_apply();
       "stop_idle":    test_stop_idle();
+      "tb_status":    test_tb_status();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     finish_test(200);

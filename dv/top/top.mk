@@ -30,7 +30,7 @@ TOP_TESTS := test-top-selftest test-top-smoke test-top-abstime test-top-throughp
              test-top-preempt-errors test-top-adopt-pending \
              test-top-adopt-restart test-top-step-zero test-top-port-ctrl-bits \
              test-top-line-idle test-top-adopt-split test-top-longmix test-top-longmix-ideal \
-             test-top-cut-reset test-top-cut-apply test-top-stop-idle
+             test-top-cut-reset test-top-cut-apply test-top-stop-idle test-top-tb-status
 
 .PHONY: $(TOP_TESTS) test-top
 
@@ -175,6 +175,11 @@ test-top-cut-apply:
 # cycles after it
 test-top-stop-idle:
 	$(call top_run,stop_idle,40,)
+
+# REFUSED and PPS_IN of the time base STATUS set each round, left alone by
+# register traffic in every window and cleared only by their own W1C bits
+test-top-tb-status:
+	$(call top_run,tb_status,49,)
 
 test-top-random:
 	for s in 21 22 23; do $(call top_run,random,$$s,$(call SIM_RANDOM_INIT,$$s,isl_tsn_analyzer)) || exit 1; done
