@@ -1370,7 +1370,7 @@ Target                         Result  Figures
 ``test-top-throughput``        pass    124.6 M mPackets/s at 100.0 Gb/s of wire for 60 us, AXI
                                        data 112.8 Gb/s (56.4 % of cycles), 8,084 records, no drop
 ``test-top-timing``            pass    worst port error 0.016 ns, worst pair 0.016 ns
-``test-top-timing-sweep``      pass    worst pair 0.76 ns (+10 and 0 ppm)
+``test-top-timing-sweep``      fail    ports at +10 and -10 ppm disagree by 1.036 ns
 ``test-top-silent``            pass    93.3 M records/s on three ports, longest completion gap
                                        1.67 us
 ``test-top-tie``               pass    120 equal keys, all in port order
@@ -1586,10 +1586,10 @@ The following table lists the failing tests and the open findings.
 =============================  ================================================================
 Test                           Issue
 =============================  ================================================================
-``test-top-timing-sweep``      passes, but within about 25 ppm of the core clock two ports can
-                               disagree by up to 1.28 ns plus the lane quantization, over the
-                               1.0 ns target, and at 0 ppm the error does not shrink (found by
-                               analysis, and the test's phases give 0.76 ns)
+``test-top-timing-sweep``      within about 25 ppm of the core clock two ports can disagree by
+                               up to 1.28 ns plus the lane quantization, over the 1.0 ns
+                               target, and at 0 ppm the error does not shrink (by analysis,
+                               the test's random clock phases give 1.036 ns)
 ``test-trig-latcomp-spread``   ports whose LATCOMP differs by more than 68 ns lose events at a
                                full event lane queue at line rate (EVL_DROPS), and 5,000 ns on
                                port 0 alone loses 1,524 events of ports 1 to 3

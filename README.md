@@ -198,7 +198,7 @@ measured each.
 | Event lane, four ports of 64-octet frames at line rate with a decision in every entry, LATCOMP spread between ports | no event lost at 68 ns (lane queue peak 31 of 32); 69 ns loses 120 events; the target is every legal LATCOMP (up to 65,536 ns) | `make test-trig-latcomp-rated` |
 | Record time against the pin time, locked ports | within 0.037 ns | `make test-integ-smoke` |
 | Same frame on two ports, +100/-100, +50/+25 ppm, after 100 us | within 0.016 ns | `make test-top-timing` |
-| Same frame on two ports, +10, 0, -10 and -25 ppm, after 100 us | worst pair 0.76 ns (+10 and 0 ppm), within the 1.0 ns target at this test's clock phases; by analysis up to 1.28 ns plus the lane quantization (known issues) | `make test-top-timing-sweep` |
+| Same frame on two ports, +10, 0, -10 and -25 ppm, after 100 us | worst pair 1.036 ns (+10 and -10 ppm), over the 1.0 ns target (known issues); by analysis up to 1.28 ns plus the lane quantization | `make test-top-timing-sweep` |
 | Synthesis of units alone, slow corner, 2,560 ps, synthesis aimed at nine tenths of the period, ports facing another unit timed against a virtual clock with the clock tree's latency | slack by the synthesis estimate and by the stricter path report: `isl_port_pipe` +287 and +35.4 ps, `isl_frer` +304 and -19.6 ps (V2's row build), `isl_event_lane` +247 and -2.2 ps (a source FIFO's third key), `isl_capture_packer` +204 and -37.7 ps (the buffer ledger's sum over closed buffers), `isl_trigger_seq` +227 and -142.2 ps (slot valid flags to a sequencer's firing event time); `isl_rx_port` +56 and +42.8 ps when synthesis still aimed at the full period | `make synth-unit UNIT=<unit>` |
 | Trigger decision after the deciding octet at the pins, four ports at full load, comparator, gate, preemption and error events | at most 91.04 ns (LAT_MAX 91 ns) | `make test-trig-latency` |
 | Trigger decision for trigger inputs | at most 89.6 ns | `make test-trig-tin` |
@@ -293,9 +293,10 @@ but the following items of the known issues stand against a release:
 - Below about 25 ppm of port clock offset the servo cannot observe a static
   sub-cycle phase, so two ports can disagree by up to 1.28 ns plus the lane
   quantization, over the 1.0 ns target. At 0 ppm the error does not shrink.
-  `test-top-timing-sweep` passes at the clock phases its seed gives, with
-  0.76 ns between the ports at +10 and 0 ppm, where an earlier netlist's
-  acquisition instants gave 1.11 ns, so the test does not show the bound.
+  `test-top-timing-sweep` fails with 1.036 ns between the ports at +10 and
+  -10 ppm. Its figure depends on the random clock phases of the testbench:
+  on the same RTL, a testbench before the time base STATUS test was added
+  gave 0.76 ns and passed, and an earlier one gave 1.11 ns.
 - The event lane holds each port's events until every port's bound has
   passed them, and its queues hold 32 events a port. With every port at line
   rate and a decision in every entry, no event is lost while the ports'
