@@ -21,7 +21,7 @@
   end
 
   task automatic reg_write_resp(input int unsigned addr, input int unsigned data,
-                                output logic [1:0] resp);
+                                output logic [1:0] resp, input logic [3:0] strobe = 4'hF);
     bit aw_done = 0;
     bit w_done = 0;
     axil_lock.get(1);
@@ -29,7 +29,7 @@
     s_axil_awaddr  <= addr[`ISL_AXIL_ADDR_W-1:0];
     s_axil_awvalid <= 1'b1;
     s_axil_wdata   <= data;
-    s_axil_wstrb   <= 4'hF;
+    s_axil_wstrb   <= strobe;
     s_axil_wvalid  <= 1'b1;
     s_axil_bready  <= 1'b1;
     while (!(aw_done && w_done)) begin

@@ -62,37 +62,6 @@
     if (refused) check(value === 0, $sformatf("%s: refused read of %h returned %h", where, addr, value));
   endtask
 
-  // A write with a partial strobe, which the unit windows refuse
-  task automatic status_write_strobe(int unsigned addr, int unsigned data, logic [3:0] strobe,
-                                     output logic [1:0] resp);
-    bit aw_done = 0;
-    bit w_done = 0;
-    axil_lock.get(1);
-    @(posedge core_clk);
-    s_axil_awaddr  <= addr[`ISL_AXIL_ADDR_W-1:0];
-    s_axil_awvalid <= 1'b1;
-    s_axil_wdata   <= data;
-    s_axil_wstrb   <= strobe;
-    s_axil_wvalid  <= 1'b1;
-    s_axil_bready  <= 1'b1;
-    while (!(aw_done && w_done)) begin
-      @(posedge core_clk);
-      if (s_axil_awvalid && s_axil_awready) begin
-        aw_done = 1;
-        s_axil_awvalid <= 1'b0;
-      end
-      if (s_axil_wvalid && s_axil_wready) begin
-        w_done = 1;
-        s_axil_wvalid <= 1'b0;
-      end
-    end
-    while (!s_axil_bvalid) @(posedge core_clk);
-    resp = s_axil_bresp;
-    s_axil_bready <= 1'b0;
-    s_axil_wstrb  <= 4'hF;
-    axil_lock.put(1);
-  endtask
-
   // PTP time of a TIME_NS or PPS_IN_NS read, with the seconds read after it
   task automatic status_ptp(int unsigned ns_addr, output longint value);
     int unsigned ns;
@@ -540,7 +509,7 @@
     endcase
     if (data & 32'h6) begin
       logic [3:0] strobe = 4'($urandom_range(0, 14));
-      status_write_strobe(`SW_ISL_TB_STATUS, data, strobe, resp);
+      reg_write_resp(`SW_ISL_TB_STATUS, data, resp, strobe);
       where = $sformatf("round %0d, write of %h to STATUS with strobe %b", round, data, strobe);
       check(resp == 2'b10, $sformatf("%s: answered %0d", where, resp));
     end else begin
