@@ -1540,8 +1540,8 @@ The following table gives the coverage figures.
 =====================  =========================  ===========
 Figure                 Result                     Target
 =====================  =========================  ===========
-line points            98.0 % (1,900 of 1,938)    90 %
-branch points          97.5 % (3,203 of 3,284)    90 %
+line points            98.0 % (1,899 of 1,937)    90 %
+branch points          97.5 % (3,201 of 3,282)    90 %
 cover points hit       89 of 89                   every one
 =====================  =========================  ===========
 
@@ -1557,7 +1557,7 @@ The ``frer_verdict``
 testbench is in the runs, because it is the one that reaches the wrap of the
 sequence number behind the window. The longest runs start first, and the
 three top-level builds start ahead of the unit builds. No point is excluded.
-The target took 21 minutes of wall time and 62 minutes of processor time
+The target took 47 minutes of wall time and 137 minutes of processor time
 inside ``make ci``.
 
 The following table lists the files with the most points not reached and,

@@ -239,9 +239,9 @@ measured each.
 | Record delay line: an END reaches the record stage exactly `ISL_ANL_LAT` cycles after it is taken | proved, unbounded (PDR) | `make formal-record_delay-end_after_lat` |
 | Receiver: no DATA entry is handed to the receive FIFO after it opens or the port leaves reset before a START | proved, unbounded (PDR) | `make formal-rx_port-start_first` |
 | FRER count request queue, 4 entries, six writes a cycle within the room: nothing dropped or invented, requests leave in order with their data | no counterexample in 13 cycles, bounded | `make formal-frer_counts-cq_order` |
-| Line and branch points of the RTL, 112 runs of the three top-level and 19 unit testbenches under Verilator | lines 98.0 % (1,900 of 1,938), branches 97.5 % (3,203 of 3,284), every run passed (target 90 %) | `make coverage` |
+| Line and branch points of the RTL, 112 runs of the three top-level and 19 unit testbenches under Verilator | lines 98.0 % (1,899 of 1,937), branches 97.5 % (3,201 of 3,282), every run passed (target 90 %) | `make coverage` |
 | Cover points of the test plan (`dv/cover/points.txt`) | 89 of 89 hit (target every one) | `make coverage` |
-| Whole check, fresh clone, empty HOME, eight cores | 119 checks passed, none failed; the listed `test-trig-latcomp-spread` failed as listed, and `test-top-timing-sweep`, then still listed, passed; 22 minutes of wall time and 169 minutes of processor time (aim 30 and 240) | `.ci/run` (`make ci`) |
+| Whole check, fresh clone, empty HOME, eight cores | 119 checks passed, none failed; the listed `test-top-timing-sweep` and `test-trig-latcomp-spread` failed as listed; 48 minutes of wall time and 369 minutes of processor time, over the aim of 30 and 240 (known issues) | `.ci/run` (`make ci`) |
 
 The following table lists the cells, flops and macros of each unit in the
 whole-design run of the synthesis row above (`make synth`). Per-port units
@@ -350,6 +350,13 @@ but the following items of the known issues stand against a release:
   specification, section 10.1). The STATUS bit table of the time base
   (section 11.2) names a pending step as the only cause of REFUSED, while
   section 11.3 also refuses a step inside the step lead and sets REFUSED.
+- `make ci` misses its aim of 30 minutes on eight cores and 240 minutes of
+  processor time. The last run from a fresh clone took 48 minutes and 369
+  processor minutes, where the run before the time base STATUS tests, on
+  another machine, took 22 minutes and 169. In the same two runs
+  `make formal`, whose only change between them is one shared term in the
+  packer, took 38 and 18 processor minutes, so the machine is likely the
+  larger part of the rise, which was not measured on one machine.
 - Every unit that `make pnr` takes closes alone, some with little hold
   slack (`isl_frer_counts` 0.3 ps, `isl_event_merger` 3.5 ps, `isl_lat_corr`
   4.7 ps at BC). Border input paths lose up to 43 ps of hold slack between
