@@ -374,8 +374,8 @@
         test_time_read(1);
     endtask
 
-    task automatic refused_step(input longint when, input longint delta);
-        logic [31:0] rdata;
+    // A STEP that must be refused, and nothing handed over for it
+    task automatic request_refused_step(input longint when, input longint delta);
         bit rose;
         reg_write(`ISL_TB_STEP_NS, lo(when % SECOND));
         reg_write(`ISL_TB_STEP_SEC_LO, lo(when / SECOND));
@@ -389,6 +389,11 @@
             rose |= step_pending;
         end
         check(!rose, "step closer than the lead handed over");
+    endtask
+
+    task automatic refused_step(input longint when, input longint delta);
+        logic [31:0] rdata;
+        request_refused_step(when, delta);
         reg_read(`ISL_TB_STATUS, rdata);
         check(rdata[`ISL_TB_ST_REFUSED] && !rdata[`ISL_TB_ST_STEP_BUSY],
               $sformatf("step closer than the lead not refused, status %h", rdata));

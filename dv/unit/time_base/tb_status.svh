@@ -49,23 +49,10 @@
     // =========================================================================
     // Flag sources
     // =========================================================================
-    // A step time already passed is refused, and nothing is handed over
+    // A step time already passed; the COMMAND write is the last on the bus
     task automatic raise_refused();
-        longint when;
-        bit handed;
-        when = longint'(core_time[TW-1:16]) + model_offset - 1000;
-        bus_write(`ISL_TB_STEP_NS, lo(when % SECOND));
-        bus_write(`ISL_TB_STEP_SEC_LO, lo(when / SECOND));
-        bus_write(`ISL_TB_STEP_SEC_HI, hi(when / SECOND));
-        bus_write(`ISL_TB_STEP_OFFSET_LO, 32'd1000);
-        bus_write(`ISL_TB_STEP_OFFSET_HI, 32'd0);
-        bus_write(`ISL_TB_COMMAND, 32'h2);
-        handed = 1'b0;
-        repeat (60) begin
-            @(posedge core_clk);
-            handed |= step_pending;
-        end
-        check(!handed, "step in the past handed over");
+        request_refused_step(longint'(core_time[TW-1:16]) + model_offset - 1000, 64'sd1000);
+        bus_data = 32'h2;
     endtask
 
     // Needs PPS_IN_EN and PPS_IN_IRQ_EN
