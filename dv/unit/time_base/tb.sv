@@ -272,9 +272,9 @@ module tb;
         rb_access(1'b0, offset, 32'd0, rdata);
     endtask
 
-    // Bus state without a time base request, for count edges. The bus master
-    // shows this while it serves another window, whose valid is its own, and
-    // holds it between requests.
+    // Address and data on the bus with no time base request, as the bus
+    // master shows them while it serves another window, whose valid is its
+    // own, and holds them between requests.
     task automatic rb_present(input logic [`ISL_REG_ADDR_W-1:0] addr, input bit write,
                               input logic [31:0] wdata, input int count);
         @(posedge core_clk);
