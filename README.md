@@ -294,9 +294,9 @@ but the following items of the known issues stand against a release:
   sub-cycle phase, so two ports can disagree by up to 1.28 ns plus the lane
   quantization, over the 1.0 ns target. At 0 ppm the error does not shrink.
   `test-top-timing-sweep` fails with 1.036 ns between the ports at +10 and
-  -10 ppm. Its figure depends on the random clock phases of the testbench:
-  on the same RTL, a testbench before the time base STATUS test was added
-  gave 0.76 ns and passed, and an earlier one gave 1.11 ns.
+  -10 ppm. Its figure follows the random clock phases that the testbench
+  draws, not only the RTL: on the same RTL, other versions of the testbench
+  drew other phases and gave 0.76 ns and 1.11 ns.
 - The event lane holds each port's events until every port's bound has
   passed them, and its queues hold 32 events a port. With every port at line
   rate and a decision in every entry, no event is lost while the ports'
@@ -352,8 +352,8 @@ but the following items of the known issues stand against a release:
   section 11.3 also refuses a step inside the step lead and sets REFUSED.
 - `make ci` misses its aim of 30 minutes on eight cores and 240 minutes of
   processor time. The last run from a fresh clone took 48 minutes and 369
-  processor minutes, where the run before the time base STATUS tests, on
-  another machine, took 22 minutes and 169. In the same two runs
+  processor minutes, where an earlier run on another machine, with nearly
+  the same checks, took 22 minutes and 169. In the same two runs
   `make formal`, whose only change between them is one shared term in the
   packer, took 38 and 18 processor minutes, so the machine is likely the
   larger part of the rise, which was not measured on one machine.
