@@ -15,7 +15,6 @@
 #define ISL_WIN_GLOBAL                  0x00000u
 #define ISL_WIN_TIME                    0x01000u
 #define ISL_WIN_DMA                     0x02000u
-#define ISL_WIN_RESERVED                0x03000u
 #define ISL_SPACE_SIZE                  0x100000u
 
 /* AXI responses */
