@@ -2228,8 +2228,8 @@ Bit    Name         Type  Description
 =====  ===========  ====  ======================================================
 0      STEP_BUSY    RO    a set or step is being converted, or is pending until
                           the capture path acknowledges it
-1      REFUSED      W1C   a SET or STEP command was refused because STEP_BUSY
-                          was set
+1      REFUSED      W1C   a SET or STEP command was refused: STEP_BUSY was set,
+                          or the step lay within the step lead (11.3)
 2      PPS_IN       W1C   a 1PPS capture took place with PPS_IN_IRQ_EN set, and
                           the TIME bit of IRQ_STATUS is set while this bit is
                           set
