@@ -344,12 +344,6 @@ but the following items of the known issues stand against a release:
   with the record buffer's present write order, whose earlier starvation of
   pool writes produced drops of the same kind, but that this was the cause
   was not confirmed.
-- The register header `sw/isl_tsn_regs.h` still defines `ISL_WIN_RESERVED`
-  as 0x03000, which is the header parser's window. No file uses it. The
-  reserved ranges are 0x0A000-0x0FFFF and 0x14000 upward (interface
-  specification, section 10.1). The STATUS bit table of the time base
-  (section 11.2) names a pending step as the only cause of REFUSED, while
-  section 11.3 also refuses a step inside the step lead and sets REFUSED.
 - `make ci` misses its aim of 30 minutes on eight cores and 240 minutes of
   processor time. The last run from a fresh clone took 48 minutes and 369
   processor minutes, where an earlier run on another machine, with nearly
